@@ -1,0 +1,590 @@
+Bisect-LDPC interface
+=====================
+
+This note specifies what is seen at the ports and registers of ``bs_ldpc_top``. It is written so that a testbench and a reference model can be built from it without the RTL. The behaviour behind the ports (job flow, decoding, defect map) is in the specification.
+
+Ports
+-----
+
+The top has one clock and one synchronous, active-low reset. Every input is sampled and every output is driven on the rising edge of ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+   * - ``clk``
+     - in
+     - 1
+     - core clock, 480 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - APB4 byte address
+   * - ``pprot``
+     - in
+     - 3
+     - APB4 protection, ignored
+   * - ``pwdata``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - APB4 response
+   * - ``prdata``
+     - out
+     - 32
+     - APB4 read data
+   * - ``sense_req_valid``
+     - out
+     - 1
+     - sense request valid
+   * - ``sense_req_ready``
+     - in
+     - 1
+     - sense request accepted
+   * - ``sense_req_tid``
+     - out
+     - 8
+     - request identifier {slot[7:6], generation[5:0]}
+   * - ``sense_req_key``
+     - out
+     - 30
+     - codeword key (job key format)
+   * - ``sense_req_page_type``
+     - out
+     - 2
+     - page type of the job
+   * - ``sense_req_mode``
+     - out
+     - 2
+     - 0 hard, 1 2-bit soft, 2 3-bit soft
+   * - ``sense_flush_req``
+     - out
+     - 1
+     - reset flush request
+   * - ``sense_flush_ack``
+     - in
+     - 1
+     - reset flush acknowledge
+   * - ``s_sense_tvalid``, ``s_sense_tlast``
+     - in
+     - 1
+     - sense data stream
+   * - ``s_sense_tready``
+     - out
+     - 1
+     - sense data stream
+   * - ``s_sense_tdata``
+     - in
+     - 128
+     - sense data
+   * - ``s_sense_tid``
+     - in
+     - 8
+     - identifier of the request this packet answers
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``, ``m_axi_ar*``, ``m_axi_r*``
+     - 
+     - 
+     - AXI4 master to the defect table, listed under DRAM port
+   * - ``m_out_tvalid``, ``m_out_tlast``
+     - out
+     - 1
+     - output stream
+   * - ``m_out_tready``
+     - in
+     - 1
+     - output stream
+   * - ``m_out_tdata``
+     - out
+     - 128
+     - user data or status
+   * - ``m_out_tid``
+     - out
+     - 8
+     - job tag
+   * - ``m_out_tuser``
+     - out
+     - 1
+     - set on the status beat
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt
+
+Reset
+-----
+
+``rst_n`` resets the whole block, which has a single clock domain. While ``rst_n`` is low and in the cycle it is sampled low, the block accepts no transfer: ``pready``, ``s_sense_tready``, ``sense_req_ready`` is ignored, ``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output (``sense_req_valid``, ``m_out_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) and ``sense_flush_req`` and ``irq`` are low. An APB access started during reset is not completed until reset ends.
+
+After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry or output packet. Firmware must reload and commit the matrix before it submits jobs.
+
+The first cycle after reset the block raises ``sense_flush_req``. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must then lower ``sense_flush_ack``. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
+
+The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
+
+APB registers
+-------------
+
+APB4 with 32-bit data. Registers are 32-bit and word aligned. ``pready`` may be held low for wait states (matrix window reads take up to three), and firmware must not rely on their number. ``pprot`` is ignored.
+
+A transfer ends with ``pslverr`` set, and then changes nothing, in these cases:
+
+- an address that is not mapped, read or write
+- a write to a read-only register
+- a write with ``pstrb`` other than 4'b1111 to a command register (``JOB_SUBMIT``, ``CPL_POP``, ``MATRIX_COMMIT``, ``STAT_CLEAR``) or to the matrix window
+- a write to a locked register while the block is busy (``STATUS.BUSY`` set)
+- an access of the matrix window, or a ``MATRIX_COMMIT``, while the block is busy or a matrix check is running
+- the further cases given with ``ITER_LIMITS``, ``SENSE_TIMEOUT``, ``JOB_SUBMIT`` and ``CPL_POP``
+
+A read that ends with ``pslverr`` returns zero. Reads never have side effects. On writes to registers that are not command registers, a byte whose strobe is low keeps its value. Reserved fields read as zero and ignore writes.
+
+The block is busy while the job queue holds a job or any slot holds a job. Registers marked locked can be written only while the block is not busy, which keeps the configuration of every job constant from submit to completion.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 10 8 52
+
+   * - Offset
+     - Register
+     - Access
+     - Locked
+     - Reset value and fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 
+     - 0x42534C44
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - 
+     - 0x00010000
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 
+     - [0] ``MATRIX_VALID``, [1] ``MATRIX_CHECKING``, [2] ``BUSY``, [3] ``SENSE_FLUSHED``, [12:8] ``JOB_LEVEL`` (0 to 16), [20:16] ``CPL_LEVEL`` (0 to 16)
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - RO/W1C
+     - 
+     - [0] ``CPL_PENDING`` (read only, completion queue not empty), [1] ``MATRIX_ERROR``, [2] ``SENSE_ERROR``, [3] ``DEFECT_ERROR``, reset 0
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 
+     - [3:0], one bit per ``IRQ_STATUS`` bit, reset 0
+   * - 0x014
+     - ``DEC_CFG``
+     - RW
+     - yes
+     - [3:0] ``OFFSET`` (reset 1), [8] ``EARLY_TERM`` (reset 1)
+   * - 0x018
+     - ``ITER_LIMITS``
+     - RW
+     - yes
+     - [5:0] ``HARD``, [13:8] ``SOFT2``, [21:16] ``SOFT3``, [29:24] ``MASK``, each 1 to 63, reset 20 each
+   * - 0x01C
+     - ``ERASED_THRESHOLD``
+     - RW
+     - yes
+     - [15:0], reset 64
+   * - 0x020
+     - ``SENSE_TIMEOUT``
+     - RW
+     - yes
+     - [23:0] cycles, 1 to 2^24-1, reset 0x100000
+   * - 0x024
+     - ``LEARN_CFG``
+     - RW
+     - yes
+     - [3:0] ``RELIABILITY`` (reset 4), [11:8] ``PROMOTE`` (reset 3), [19:16] ``AGE_LIMIT`` (reset 8)
+   * - 0x028
+     - ``DEFECT_BASE_LO``
+     - RW
+     - yes
+     - [31:9] address bits 31:9 of the defect table, [8:0] read as zero, reset 0
+   * - 0x02C
+     - ``DEFECT_BASE_HI``
+     - RW
+     - yes
+     - [7:0] address bits 39:32, reset 0
+   * - 0x030
+     - ``DEFECT_SIZE``
+     - RW
+     - yes
+     - [4:0] log2 of the entry count, 0 to 20, reset 10
+   * - 0x040
+     - ``JOB_KEY``
+     - RW
+     - 
+     - [29:0] key of the next job, reset 0
+   * - 0x044
+     - ``JOB_SUBMIT``
+     - WO
+     - 
+     - command, see Jobs
+   * - 0x048
+     - ``CPL_HEAD``
+     - RO
+     - 
+     - oldest completion entry, zero when the queue is empty
+   * - 0x04C
+     - ``CPL_POP``
+     - WO
+     - 
+     - command, removes the oldest completion entry
+   * - 0x050
+     - ``MATRIX_COMMIT``
+     - WO
+     - 
+     - command, starts the matrix check
+   * - 0x054
+     - ``MATRIX_STATUS``
+     - RO
+     - 
+     - [0] ``VALID``, [1] ``CHECKING``, [7:4] ``ERROR``, [25:16] ``EDGES``, reset 0
+   * - 0x080 + 16 t + 4 m
+     - ``LLR_TABLE``
+     - RW
+     - yes
+     - table of page type t (0 to 3) and read mode m (0 hard, 1 2-bit, 2 3-bit), entry i in bits [4i+3:4i]
+   * - 0x100 + 4 n
+     - ``STAT``
+     - RO
+     - 
+     - statistic n (0 to 15), 32-bit, saturating, reset 0
+   * - 0x140
+     - ``STAT_CLEAR``
+     - WO
+     - 
+     - command, sets every statistic to zero
+   * - 0x1000 + 4 e
+     - ``MATRIX``
+     - RW
+     - see text
+     - matrix entry e (0 to 639): [7:0] column, [15:8] shift, [16] last of layer
+
+``ITER_LIMITS`` refuses a write that would leave any field at zero, and ``SENSE_TIMEOUT`` a write that would leave it at zero. The ``LLR_TABLE`` reset values are 0x000000C4 for hard tables, 0x0000EA26 for 2-bit tables and 0xFDB91357 for 3-bit tables, identical for every page type. Entries are 4-bit two's complement values from -7 to 7. The offsets 0x08C, 0x09C, 0x0AC and 0x0BC are not mapped.
+
+``IRQ_STATUS`` bits 1 to 3 are sticky and cleared by writing one. ``MATRIX_ERROR`` is set when a matrix check fails. ``SENSE_ERROR`` is set when a read ends truncated, overrun or timed out, or a sense packet is dropped for its identifier. ``DEFECT_ERROR`` is set when a defect entry is dropped, DRAM answers an error, or a learner write-back fails. ``irq`` is high while any ``IRQ_STATUS`` bit and its enable are both set.
+
+Statistics
+~~~~~~~~~~
+
+Every statistic counts events and saturates at 2^32-1. A statistic counts at most one event per cycle except where noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 26 66
+
+   * - n
+     - Name
+     - Counts
+   * - 0
+     - ``JOBS_DONE``
+     - completion entries pushed
+   * - 1
+     - ``DECODES``
+     - frames the decoder finished
+   * - 2
+     - ``DECODE_FAILS``
+     - frames the decoder finished without success
+   * - 3
+     - ``CRC_FAILS``
+     - CRC-32 checks that failed
+   * - 4
+     - ``ITERATIONS``
+     - decoder iterations started, so that once the decoder is idle it equals the sum of the iteration counts of the frames it finished
+   * - 5
+     - ``STALL_CYCLES``
+     - cycles in which the decoder held an edge at issue for a hazard
+   * - 6
+     - ``ERASED``
+     - jobs completed as erased
+   * - 7
+     - ``TRUNCATED``
+     - reads ended truncated
+   * - 8
+     - ``OVERRUN``
+     - reads ended overrun
+   * - 9
+     - ``TIMEOUT``
+     - reads ended by timeout
+   * - 10
+     - ``TID_DROPS``
+     - sense packets dropped for their identifier
+   * - 11
+     - ``DEFECT_BAD``
+     - defect entries dropped and DRAM error responses
+   * - 12
+     - ``DEFECT_HITS``
+     - defect lookups that hit the cache
+   * - 13
+     - ``DEFECT_MISSES``
+     - defect lookups that missed the cache
+   * - 14
+     - ``LEARN_COMMITS``
+     - defect entries written back by the learner
+   * - 15
+     - ``LEARN_ERRORS``
+     - learner write-backs that ended with an error response
+
+Matrix load and commit
+----------------------
+
+The parity-check matrix is written as a list of edges in schedule order into the matrix window. Entry e holds the block column, the circulant shift and a flag that closes a layer. The edges of layer k are the k-th run of entries closed by a set ``last`` flag. A matrix is loaded as follows:
+
+1. Wait until ``STATUS.BUSY`` is clear.
+2. Write every entry from 0 upward.
+3. Write ``MATRIX_COMMIT``. ``MATRIX_STATUS.CHECKING`` is set while the check runs (at most 700 cycles).
+4. Poll ``MATRIX_STATUS`` until ``CHECKING`` is clear. ``VALID`` set means the matrix is in force. Otherwise ``ERROR`` gives the first rule that failed and ``IRQ_STATUS.MATRIX_ERROR`` is set.
+
+Any write to the matrix window clears ``VALID``. The check scans entries from 0 and stops at the entry that closes the 16th layer. ``EDGES`` gives the number of edges scanned. Entries after it are ignored.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - ERROR
+     - Rule
+   * - 0
+     - none
+   * - 1
+     - the 640 entries hold fewer than 16 layers
+   * - 2
+     - a layer has fewer than 8 or more than 48 edges
+   * - 3
+     - a column is 144 or more
+   * - 4
+     - a column appears twice in one layer
+   * - 5
+     - a column appears in no layer
+
+When several rules fail, the code of the first failing entry in scan order is reported, and code 5 is checked after the scan.
+
+Jobs
+----
+
+A job is submitted by writing its key to ``JOB_KEY`` and then its command to ``JOB_SUBMIT``. ``JOB_KEY`` keeps its value, so jobs of one codeword need a single key write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Register
+     - Bits
+     - Field
+   * - ``JOB_KEY``
+     - [29:26]
+     - die
+   * - 
+     - [25:14]
+     - block
+   * - 
+     - [13:2]
+     - page
+   * - 
+     - [1:0]
+     - codeword of the page (0 to 3)
+   * - ``JOB_SUBMIT``
+     - [7:0]
+     - tag, returned in the completion entry and the output packet
+   * - 
+     - [9:8]
+     - page type: 0 lower, 1 middle, 2 upper, 3 top
+   * - 
+     - [13:12]
+     - first step: 0 hard retry, 1 2-bit soft, 2 3-bit soft, 3 mask-assisted
+   * - 
+     - [15:14]
+     - last step
+   * - 
+     - [16]
+     - learn enable
+
+``JOB_SUBMIT`` ends with ``pslverr`` and queues nothing when the job queue holds 16 jobs, when ``MATRIX_STATUS.VALID`` is clear, or when the first step is after the last. Otherwise the job enters the queue in the same cycle. Tags are not checked, so firmware may reuse a tag while a job with it is active, and then tells the two completions apart only by order.
+
+Completion entries
+~~~~~~~~~~~~~~~~~~
+
+Each job produces exactly one completion entry, pushed after its output packet has been sent. ``CPL_HEAD`` shows the oldest entry and ``CPL_POP`` removes it. ``CPL_POP`` with the queue empty ends with ``pslverr``. While the queue holds 16 entries, a job that has sent its output packet waits in its slot, so no completion is ever dropped.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 20 65
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [7:0]
+     - tag
+     - the job's tag
+   * - [11:8]
+     - status
+     - see below
+   * - [13:12]
+     - step
+     - the step in which the job ended
+   * - [19:14]
+     - iterations
+     - iterations of the job's last decode, 0 when it had none
+   * - [20]
+     - mask applied
+     - the last decode used a stuck-cell mask
+   * - [21]
+     - CRC failed
+     - some decode of the job met the syndrome rule but failed the CRC-32
+   * - [22]
+     - learned
+     - the learner updated the codeword's defect entry
+   * - [23]
+     - defect bad
+     - the job's defect entry was dropped or DRAM answered an error
+   * - [31:24]
+     - reserved
+     - zero
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 70
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - decoded, syndrome zero and CRC-32 passed, data sent
+   * - 1
+     - ERASED
+     - the first read had at most ``ERASED_THRESHOLD`` zero bits, all-ones data sent
+   * - 2
+     - UNCORRECTABLE
+     - no step decoded the codeword
+   * - 3
+     - TRUNCATED
+     - a sense packet ended before its last beat
+   * - 4
+     - OVERRUN
+     - a sense packet ran past its last beat
+   * - 5
+     - TIMEOUT
+     - a read saw no beat for ``SENSE_TIMEOUT`` cycles
+
+Sense requests
+--------------
+
+The block asks the flash channel controller for a read of one codeword with a request on a valid/ready channel. The request holds its fields stable while ``sense_req_valid`` is high and ``sense_req_ready`` low. The controller answers every request with exactly one packet on the sense data stream, in any order relative to other requests. Packets are not interleaved: once a packet has started, its beats continue until its ``TLAST``.
+
+A packet carries the planes of the read mode, H first, then S1, then S2, 288 beats a plane (288, 576 or 864 beats). Beat b of a plane holds block column b/2, lanes 0 to 127 for even b and 128 to 255 for odd b, with lane 128 (b mod 2) + i in ``s_sense_tdata[i]``. H is the hard bit of each cell, and S1 and S2 are the soft bits whose meaning the channel model gives. ``s_sense_tid`` must be constant within a packet and equal the request's ``sense_req_tid``. The outcome of a packet that does not match its request is given in the specification (truncation, overrun, timeout and identifier checks).
+
+Output stream
+-------------
+
+Every job sends one packet with ``m_out_tid`` equal to its tag, after which its completion entry is pushed. Packets of different jobs never interleave, and their order is the order in which jobs finish.
+
+- A job that ends OK sends 256 data beats and a status beat.
+- An erased job sends 256 beats of all ones and a status beat.
+- Any other job sends the status beat alone.
+
+Data beat b holds bytes 16b to 16b+15 of the information block, byte i of the beat in ``m_out_tdata[8i+7:8i]``. The information block is the 4,092 user bytes followed by their CRC-32, and bit k of byte i is codeword position 8i + k. The status beat has ``m_out_tuser`` and ``m_out_tlast`` set, ``m_out_tdata[31:0]`` equal to the completion entry, ``m_out_tdata[61:32]`` equal to the job key and the rest zero. Data beats have ``m_out_tuser`` and ``m_out_tlast`` clear.
+
+DRAM port
+---------
+
+The defect table is read and written through an AXI4 master with 128-bit data, 40-bit addresses and 3-bit IDs. It issues INCR bursts of 16-byte beats (``AxSIZE`` = 4), full write strobes, ``AxCACHE`` = 4'b0011 and ``AxPROT`` = 3'b000. Read data of different IDs may interleave.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Signals
+     - Dir
+     - Widths
+   * - ``m_axi_awvalid``, ``m_axi_wvalid``, ``m_axi_wlast``, ``m_axi_bready``, ``m_axi_arvalid``, ``m_axi_rready``
+     - out
+     - 1
+   * - ``m_axi_awready``, ``m_axi_wready``, ``m_axi_bvalid``, ``m_axi_arready``, ``m_axi_rvalid``, ``m_axi_rlast``
+     - in
+     - 1
+   * - ``m_axi_awid``, ``m_axi_arid`` (out), ``m_axi_bid``, ``m_axi_rid`` (in)
+     - 
+     - 3
+   * - ``m_axi_awaddr``, ``m_axi_araddr``
+     - out
+     - 40
+   * - ``m_axi_awlen``, ``m_axi_arlen``
+     - out
+     - 8
+   * - ``m_axi_awsize``, ``m_axi_arsize``, ``m_axi_awprot``, ``m_axi_arprot``
+     - out
+     - 3
+   * - ``m_axi_awburst``, ``m_axi_arburst``
+     - out
+     - 2
+   * - ``m_axi_awcache``, ``m_axi_arcache``
+     - out
+     - 4
+   * - ``m_axi_wdata`` (out), ``m_axi_rdata`` (in)
+     - 
+     - 128
+   * - ``m_axi_wstrb``
+     - out
+     - 16
+   * - ``m_axi_bresp``, ``m_axi_rresp``
+     - in
+     - 2
+
+The entry format and the transactions are in the specification, section Defect map. In this release the defect-map cache is not built, and the port is held idle: every valid output is low and ``m_axi_rready`` and ``m_axi_bready`` are high.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - ``JOB_SUBMIT`` with the job queue full
+     - ``pslverr``, job not queued
+   * - ``CPL_POP`` with the completion queue empty
+     - ``pslverr``, nothing changes
+   * - completion pushed and ``CPL_POP`` in the same cycle
+     - both take effect, the entry popped is the oldest one before the push
+   * - job taken from the queue and ``JOB_SUBMIT`` in the same cycle
+     - the take happens, and the submit is judged on the level before the take, so a full queue refuses it
+   * - matrix write or ``MATRIX_COMMIT`` while a job is queued or in a slot
+     - ``pslverr``, write ignored
+   * - ``JOB_SUBMIT`` between a matrix write and a passing commit
+     - ``pslverr``, the matrix is not valid
+   * - write to a locked register while busy
+     - ``pslverr``, write ignored
+   * - two jobs on one codeword
+     - both run, each on its own reads, in any order, completions in the order they finish
+   * - two jobs with one tag
+     - both run, the completions are told apart only by order
+   * - a sense packet whose identifier matches no outstanding request
+     - dropped up to its ``TLAST``, ``TID_DROPS`` counts it
+   * - a late packet after its read timed out
+     - the request was retired, so the packet is dropped as above
+   * - sense beats before the reset flush has ended
+     - dropped as above
