@@ -1,0 +1,72 @@
+# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS]
+lassign $argv top file_list out_dir sdc_file threads
+if {$threads eq ""} {
+  set threads 8
+}
+file mkdir $out_dir
+
+# LIBRARIES
+# Standard cells come first because the first Liberty file sets the time unit.
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set libs [list \
+  $lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz]
+foreach model [lsort [glob rtl/macros/fake*.sv]] {
+  lappend libs $lib_dir/[file rootname [file tail $model]].lib
+}
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
+
+# SOURCES
+# Bound checkers and macro models are left out, so every macro stays a Liberty cell.
+set sources {}
+set includes {}
+set handle [open $file_list]
+foreach line [split [read $handle] "\n"] {
+  regsub {//.*$|#.*$} $line {} line
+  foreach word $line {
+    if {[string match +incdir+* $word]} {
+      foreach dir [lrange [split $word +] 2 end] {
+        if {$dir ne ""} {
+          lappend includes $dir
+        }
+      }
+    } elseif {![string match rtl/macros/* $word] && ![string match rtl/checkers/* $word]} {
+      lappend sources $word
+    }
+  }
+}
+close $handle
+
+set read_options [list -top $top]
+foreach dir $includes {
+  lappend read_options -include $dir
+}
+read_rtl {*}$read_options {*}$sources
+set_thread_count $threads
+
+# CONSTRAINTS
+read_sdc $sdc_file
+set reset [get_ports -quiet rst_n]
+if {[llength $reset]} {
+  set_false_path -from $reset
+}
+
+# BUILD
+synthesize -goal balanced
+write_verilog $out_dir/$top.v
+
+# REPORTS
+set slack [worst_slack -max]
+set handle [open $out_dir/summary.txt w]
+puts $handle "top $top"
+puts $handle "worst_setup_slack_ps $slack"
+puts $handle "cells [llength [get_cells -hierarchical *]]"
+puts $handle "macros [llength [get_cells -hierarchical -filter {ref_name =~ fake*} *]]"
+close $handle
+report_results
+report_checks -path_count 5 -format full
+report_cell_usage
+report_design_area
