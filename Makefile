@@ -1,0 +1,156 @@
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+PYTHON ?= python3
+
+# SHIPPED BUILDS
+TOP_LIST := rtl/bs_ldpc_top.f
+LINT_LISTS := $(TOP_LIST) $(wildcard rtl/bs_ldpc_decoder.f)
+
+# LINT TOOLS
+VERILATOR ?= verilator
+SLANG ?= slang
+VERIBLE_FORMAT ?= verible-verilog-format
+WAIVERS := rtl/lint_waivers.vlt
+# Fixtures come from elsewhere and keep their own format.
+FORMAT_FILES = $(sort $(shell find rtl dv -path dv/tests/fixtures -prune -o \
+  \( -name '*.sv' -o -name '*.svh' \) -print))
+
+# TESTS
+TEST_LIST ?= dv/tests.list
+TEST_TIMEOUT ?= 300
+VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique
+ONLY ?=
+VERILATOR_COVERAGE ?= verilator_coverage
+COVERAGE_FLAGS ?= --coverage-line --coverage-user
+
+# TEST INPUTS
+# The testbenches read the codeword pool from this path unless a +POOL= plusarg names another.
+CODE_POOL ?= build/code/pool.hex
+POOL_SEED ?= 1
+POOL_COUNT ?= 64
+
+# SYNTHESIS
+SYNTH_TOP ?= bs_ldpc_decoder
+SYNTH_LIST ?= rtl/$(SYNTH_TOP).f
+SDC := syn/constraints.sdc
+
+# MUTANTS
+MUTANT_TABLE := dv/mutants/table.tsv
+UNIT ?=
+IDS ?=
+
+.PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
+	coverage formal pnr model tool-versions tool-commands clean
+
+help:
+	@echo "make lint elab test    checks run in CI"
+	@echo "make format            formats every SystemVerilog file in place"
+	@echo "make coverage          line and branch coverage of the test list in Verilator"
+	@echo "make synth             synthesis of SYNTH_TOP (default $(SYNTH_TOP)) into $(BUILD)/synth"
+	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
+	@echo "make mutants-draw UNIT=name    draws the share of one unit"
+	@echo "make tool-versions     versions of the EDA tools"
+
+# LINT
+lint: lint-verilator lint-slang lint-format
+
+# Every list is checked before the target fails, so one run shows all findings.
+lint-verilator:
+	@status=0; \
+	for list in $(LINT_LISTS); do \
+	  top=$$(basename "$$list" .f); \
+	  echo "verilator lint $$top"; \
+	  [ -f "$$list" ] || { echo "lint: $$list not found" >&2; status=1; continue; }; \
+	  $(VERILATOR) --lint-only -Wall --top-module "$$top" $(WAIVERS) -f "$$list" || status=1; \
+	done; \
+	exit $$status
+
+lint-slang:
+	@status=0; \
+	for list in $(LINT_LISTS); do \
+	  top=$$(basename "$$list" .f); \
+	  echo "slang $$top"; \
+	  [ -f "$$list" ] || { echo "lint: $$list not found" >&2; status=1; continue; }; \
+	  $(SLANG) --quiet --allow-toplevel-iface-ports --top "$$top" -f "$$list" || status=1; \
+	done; \
+	exit $$status
+
+lint-format:
+	@echo "format check of $(words $(FORMAT_FILES)) files"
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format-flags --verify "$$file" >/dev/null 2>&1 \
+	    || { echo "format check failed: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+format:
+	@for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --flagfile=.verible-format-flags --inplace "$$file"; \
+	done
+
+# ELABORATION
+elab:
+	@[ -f "$(TOP_LIST)" ] || { echo "elab: $(TOP_LIST) not found" >&2; exit 1; }
+	$(ELAB_RUN) bs_ldpc_top $(TOP_LIST) $(BUILD)/elab
+
+# TESTS
+$(CODE_POOL): dv/code/encode.py dv/code/ldpc_code.py dv/tests/cases/code_matrix.hex
+	$(PYTHON) dv/code/encode.py --seed $(POOL_SEED) --count $(POOL_COUNT) --out $@
+
+test: $(CODE_POOL)
+	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/test --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) --sim-command '$(SIM_COMMAND)' --verilator $(VERILATOR) \
+	  --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --verilator-flags '$(VERILATOR_TEST_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)'
+
+# SYNTHESIS
+synth:
+	@[ -f "$(SYNTH_LIST)" ] || { echo "synth: $(SYNTH_LIST) not found" >&2; exit 1; }
+	@mkdir -p $(BUILD)/synth
+	$(SYNTH_RUN) $(SYNTH_TOP) $(SYNTH_LIST) $(BUILD)/synth $(SDC) $(JOBS) > $(BUILD)/synth/$(SYNTH_TOP).log 2>&1 \
+	  || { tail -20 $(BUILD)/synth/$(SYNTH_TOP).log; exit 1; }
+	@tail -4 $(BUILD)/synth/$(SYNTH_TOP).log
+	@cat $(BUILD)/synth/summary.txt
+
+# MUTANTS
+mutants: $(CODE_POOL)
+	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
+	  --sim-command '$(SIM_COMMAND)' --sim-lint-command '$(SIM_LINT_COMMAND)' --tests $(TEST_LIST) \
+	  --jobs $(JOBS) $(if $(IDS),--ids $(IDS))
+
+mutants-draw:
+	@[ -n "$(UNIT)" ] || { echo "mutants-draw: give UNIT=name" >&2; exit 1; }
+	$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --table $(MUTANT_TABLE)
+
+# COVERAGE
+# Line coverage counts branch arms as lines, so it serves for branch coverage too.
+coverage: $(CODE_POOL)
+	rm -rf $(BUILD)/coverage/data
+	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/coverage --jobs $(JOBS) \
+	  --timeout $(TEST_TIMEOUT) --sim-command '$(SIM_COMMAND)' --simulators verilator \
+	  --verilator $(VERILATOR) --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' \
+	  --waivers $(WAIVERS) --only '$(ONLY)' --coverage-dir $(BUILD)/coverage/data
+	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/data/*.dat
+	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
+	  $(BUILD)/coverage/data/*.dat
+
+# NOT BUILT YET
+formal pnr model:
+	@echo "make $@: not built yet" >&2
+	@exit 1
+
+tool-versions:
+	@$(TOOL_VERSIONS)
+
+tool-commands:
+	@echo $(CHECK_TOOLS)
+
+clean:
+	rm -rf $(BUILD)
