@@ -1,0 +1,27 @@
+rtl/bs_pkg.sv
+rtl/bs_dec_pkg.sv
+rtl/bs_dec_if.sv
+rtl/bs_matrix_if.sv
+rtl/bs_slot_if.sv
+rtl/macros/bs_fakeram_model.sv
+rtl/macros/bs_fakeregfile_model.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_32x46.sv
+rtl/bs_ram_1rw.sv
+rtl/bs_ram_1r1w.sv
+rtl/bs_llr_mapper.sv
+rtl/bs_dec_rotate.sv
+rtl/bs_dec_fetch.sv
+rtl/bs_dec_issue.sv
+rtl/bs_dec_front.sv
+rtl/bs_dec_check_node.sv
+rtl/bs_dec_record.sv
+rtl/bs_dec_qfifo.sv
+rtl/bs_dec_back.sv
+rtl/bs_dec_term.sv
+rtl/bs_ldpc_decoder.sv
