@@ -1,0 +1,208 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "result"]
+PASSED_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+FAILED_LINE = re.compile(r"^\s*TEST FAILED", re.MULTILINE)
+
+
+def read_table(path):
+    lines = Path(path).read_text().splitlines()
+    if not lines or lines[0].split("\t") != COLUMNS:
+        sys.exit(f"run: {path} does not start with the header {' '.join(COLUMNS)}")
+    rows = []
+    for line in lines[1:]:
+        if line.strip():
+            values = line.split("\t")
+            rows.append(dict(zip(COLUMNS, values + [""] * (len(COLUMNS) - len(values)))))
+    return rows
+
+
+def write_table(path, rows):
+    text = "\t".join(COLUMNS) + "\n"
+    text += "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
+    Path(path).write_text(text)
+
+
+def read_tests(path):
+    tests = {}
+    for raw in Path(path).read_text().splitlines():
+        words = raw.split("#", 1)[0].split()
+        if len(words) >= 4:
+            if words[-1] == "xfail":
+                words = words[:-1]
+            tests[words[0]] = {"filelist": words[1], "top": words[2], "seed": words[3],
+                               "plusargs": words[4:]}
+    return tests
+
+
+def command_from(template, test, cache):
+    words = []
+    for word in shlex.split(template):
+        if word == "{plusargs}":
+            words.extend(test["plusargs"])
+        else:
+            words.append(word.format(filelist=test["filelist"], top=test["top"], seed=test["seed"],
+                                     cache=cache))
+    return words
+
+
+def run(command, cwd, log, timeout):
+    with open(log, "w") as handle:
+        handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+                                   stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            output, _ = process.communicate(timeout=timeout)
+            code = process.returncode
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            output, _ = process.communicate()
+            code = None
+        text = output.decode(errors="replace")
+        handle.write(text)
+    return code, text
+
+
+def passed(code, text):
+    return code == 0 and PASSED_LINE.search(text) and not FAILED_LINE.search(text)
+
+
+def prepare(root, work):
+    """A copy of rtl/ under work, with every other entry of the repository linked."""
+    if work.exists():
+        shutil.rmtree(work)
+    work.mkdir(parents=True)
+    shutil.copytree(root / "rtl", work / "rtl")
+    for entry in root.iterdir():
+        if entry.name not in ("rtl", "build", ".git"):
+            (work / entry.name).symlink_to(entry)
+
+    # Generated test inputs, such as the codeword pool, are read from build/.
+    (work / "build").mkdir()
+    for entry in (root / "build").iterdir() if (root / "build").is_dir() else []:
+        if entry.name != "mutants":
+            (work / "build" / entry.name).symlink_to(entry)
+
+
+def apply_mutant(work, row):
+    """Changes the one line; returns a note, or raises LookupError when the line is gone."""
+    path = work / row["file"]
+    if not row["file"].startswith("rtl/") or not path.is_file():
+        raise LookupError(f"{row['file']} not found")
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"])
+    note = ""
+    if not (0 < number <= len(lines) and row["old"] in lines[number - 1]):
+        matches = [index + 1 for index, line in enumerate(lines) if row["old"] in line]
+        if len(matches) != 1:
+            raise LookupError(f"line {number} no longer holds the old text")
+        note = f"moved to line {matches[0]}"
+        number = matches[0]
+    lines[number - 1] = lines[number - 1].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    return note
+
+
+class Flow:
+    def __init__(self, args, tests):
+        self.args = args
+        self.tests = tests
+        self.root = Path.cwd()
+        self.build = Path(args.build).resolve()
+
+    def simulate(self, work, test, log):
+        cache = work / "cache"
+        lint = command_from(self.args.sim_lint_command, test, str(cache))
+        code, _ = run(lint, work, log.with_suffix(".build.log"), self.args.timeout)
+        if code != 0:
+            return "build-error"
+        code, text = run(command_from(self.args.sim_command, test, str(cache)), work, log,
+                         self.args.timeout)
+        if code is None:
+            return "killed"
+        return "survived" if passed(code, text) else "killed"
+
+    def baseline(self, name):
+        work = self.build / f"baseline_{name}"
+        prepare(self.root, work)
+        result = self.simulate(work, self.tests[name], work / "test.log")
+        return result == "survived"
+
+    def mutant(self, row):
+        if row["test"] not in self.tests:
+            return row, f"no-test ({row['test']})"
+        work = self.build / row["id"]
+        prepare(self.root, work)
+        try:
+            note = apply_mutant(work, row)
+        except LookupError as error:
+            return row, f"line-gone ({error})"
+        result = self.simulate(work, self.tests[row["test"]], work / "test.log")
+        return row, f"{result} ({note})" if note else result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the mutants of the table.")
+    parser.add_argument("--table", default="dv/mutants/table.tsv")
+    parser.add_argument("--tests", default="dv/tests.list")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--sim-command", required=True)
+    parser.add_argument("--sim-lint-command", required=True)
+    parser.add_argument("--ids", nargs="*", help="only these rows")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=float, default=600.0)
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    tests = read_tests(args.tests)
+    chosen = [row for row in rows if not args.ids or row["id"] in args.ids]
+    unknown = set(args.ids or []) - {row["id"] for row in rows}
+    if unknown:
+        sys.exit(f"run: no rows {' '.join(sorted(unknown))} in {args.table}")
+    if not chosen:
+        sys.exit(f"run: {args.table} has no rows to run")
+
+    flow = Flow(args, tests)
+
+    # BASELINE
+    # A test that fails on the unchanged design kills every mutant, so such rows are not run.
+    names = sorted({row["test"] for row in chosen if row["test"] in tests})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        healthy = dict(zip(names, pool.map(flow.baseline, names)))
+    for name, good in healthy.items():
+        if not good:
+            print(f"baseline of {name} fails, its mutants are not run")
+
+    # MUTANTS
+    runnable = [row for row in chosen if healthy.get(row["test"], True)]
+    for row in chosen:
+        if row not in runnable:
+            row["result"] = "baseline-fail"
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, result in pool.map(flow.mutant, runnable):
+            row["result"] = result
+            print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{result}", flush=True)
+    write_table(args.table, rows)
+
+    # SUMMARY
+    counts = {}
+    for row in chosen:
+        kind = row["result"].split(" ", 1)[0]
+        counts[kind] = counts.get(kind, 0) + 1
+    print(", ".join(f"{count} {kind}" for kind, count in sorted(counts.items())))
+    return 0 if set(counts) <= {"killed", "survived"} else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
