@@ -78,6 +78,10 @@ module bs_dec_back
     end
   end
 
+  // The X write address has its own copy of the column, which keeps the fan-out of b4_meta to the
+  // APP RAM. It is kept so that synthesis does not merge it back.
+  (* keep *) logic [COL_W-1:0] b4_plane_column;
+
   always_ff @(posedge clk) begin
     b1_meta <= be0_word.meta;
     b2_meta.column <= b1_meta.column;
@@ -88,6 +92,7 @@ module bs_dec_back
     b3_meta.last   <= b2_meta.last;
     b3_meta.pass   <= b2_meta.pass;
     b4_meta <= b3_meta;
+    b4_plane_column <= b3_meta.column;
   end
 
   // BE0 NEW MESSAGE
@@ -216,6 +221,6 @@ module bs_dec_back
   assign plane_write.en   = rst_n && b4_valid && x_allowed;
   assign plane_write.we   = 1'b1;
   assign plane_write.slot = b4_meta.pass.slot;
-  assign plane_write.addr = b4_meta.column;
+  assign plane_write.addr = b4_plane_column;
 
 endmodule

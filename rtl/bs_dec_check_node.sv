@@ -7,6 +7,7 @@ module bs_dec_check_node
     input  logic                          rst_n,
     input  logic                          s7_valid,
     input  logic         [EDGE_POS_W-1:0] s7_position,
+    input  logic         [    COPIES-1:0] s7_first,       // s7_position is 0, per lane group
     input  logic                          s7_last,
     input  logic         [   LAYER_W-1:0] s7_layer,
     input  mag_t         [         Z-1:0] s7_magnitude,
@@ -23,7 +24,7 @@ module bs_dec_check_node
   // MIN UPDATE
   always_comb begin
     for (int unsigned lane = 0; lane < Z; lane++) begin
-      if (s7_position == '0) begin
+      if (s7_first[lane/COPY_LANES]) begin
         base[lane].sign        = 1'b0;
         base[lane].record.idx  = '0;
         base[lane].record.min2 = mag_t'(MAG_MAX);

@@ -10,7 +10,9 @@ module bs_dec_fetch
     input  logic              pop,
     output logic              head_valid,
     output matrix_entry_t     head,
-    output logic [EDGE_W-1:0] head_number
+    output logic [EDGE_W-1:0] head_number,
+    output logic [ COL_W-1:0] pop_column,   // head column after a pop
+    output logic [ COL_W-1:0] hold_column   // head column without a pop
 );
 
   localparam int unsigned DEPTH = 4;
@@ -29,6 +31,9 @@ module bs_dec_fetch
   logic          [      LAYER_W-1:0] pop_layer_q;
   matrix_entry_t                     ram_rdata;
   matrix_entry_t                     rdata_q;
+  matrix_entry_t                     head_q;
+  logic          [       EDGE_W-1:0] head_number_q;
+  logic          [        PTR_W-1:0] read_ptr_next;
   logic                              learn;
   logic                              flush;
   logic                              push;
@@ -36,8 +41,8 @@ module bs_dec_fetch
   logic                              reading;
 
   assign head_valid  = count_q != '0;
-  assign head        = entry_q[read_ptr_q];
-  assign head_number = number_q[read_ptr_q];
+  assign head        = head_q;
+  assign head_number = head_number_q;
 
   // EDGE COUNT
   // After idle the matrix may have changed, so the first pass fetches on past its end. When the
@@ -86,6 +91,38 @@ module bs_dec_fetch
         write_ptr_q <= write_ptr_q + 1'b1;
       end
       count_q <= count_q + (PTR_W + 1)'(push) - (PTR_W + 1)'(pop);
+    end
+  end
+
+  // QUEUE HEAD
+  // The head register always equals entry_q[read_ptr_q], so the issue decision starts at a flop
+  // and not behind the pointer mux.
+  always_comb begin
+    if (!rst_n || !enable || flush) begin
+      read_ptr_next = '0;
+    end else if (pop) begin
+      read_ptr_next = read_ptr_q + 1'b1;
+    end else begin
+      read_ptr_next = read_ptr_q;
+    end
+  end
+
+  // The issue stage looks up the hazard of the next head a cycle ahead. Neither column is needed
+  // after a flush, which leaves the queue empty.
+  logic [PTR_W-1:0] follow_ptr;
+
+  assign follow_ptr  = read_ptr_q + 1'b1;
+  assign pop_column  = (pending_q && write_ptr_q == follow_ptr) ? ram_rdata.column :
+      entry_q[follow_ptr].column;
+  assign hold_column = (pending_q && write_ptr_q == read_ptr_q) ? ram_rdata.column : head_q.column;
+
+  always_ff @(posedge clk) begin
+    if (push && write_ptr_q == read_ptr_next) begin
+      head_q        <= ram_rdata;
+      head_number_q <= pending_number_q;
+    end else begin
+      head_q        <= entry_q[read_ptr_next];
+      head_number_q <= number_q[read_ptr_next];
     end
   end
 

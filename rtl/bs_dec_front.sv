@@ -10,6 +10,8 @@ module bs_dec_front
     // ISSUED EDGE
     input  logic                       s1_valid,
     input  edge_front_t                s1,
+    input  logic        [   COL_W-1:0] s1_app_column,    // copies of s1.meta.column
+    input  logic        [   COL_W-1:0] s1_plane_column,
     // READS
     output logic                       app_ren,
     output logic        [   COL_W-1:0] app_raddr,
@@ -28,6 +30,7 @@ module bs_dec_front
     output logic     [EDGE_POS_W-1:0]  pop_last_position,
     output logic                       s7_valid,
     output edge_meta_t                 s7_meta,
+    output logic        [  COPIES-1:0] s7_first,         // position 0, one copy per lane group
     output logic        [ LAYER_W-1:0] s7_layer,
     output app_t        [       Z-1:0] s7_q,
     output mag_t        [       Z-1:0] s7_magnitude,
@@ -107,7 +110,7 @@ module bs_dec_front
   // A first touch in iteration 0 reads the slot planes and skips the APP RAM. The enables are
   // gated by reset, because the stage valid bits hold no defined value before the first reset edge.
   assign app_ren    = rst_n && s1_valid && !s1.first_touch;
-  assign app_raddr  = s1.meta.column;
+  assign app_raddr  = s1_app_column;
   assign sign_ren   = rst_n && s1_valid && s1.old_iteration;
   assign sign_raddr = s1.meta.number;
 
@@ -125,7 +128,7 @@ module bs_dec_front
   assign plane_read.we     = 1'b0;
   assign plane_read.slot   = s1.meta.pass.slot;
   assign plane_read.planes = planes;
-  assign plane_read.addr   = s1.meta.column;
+  assign plane_read.addr   = s1_plane_column;
   assign plane_read.wdata  = '0;
 
   // S2 RAM OUTPUT REGISTERS
@@ -254,6 +257,18 @@ module bs_dec_front
     for (int unsigned lane = 0; lane < Z; lane++) begin
       s7_hd[lane] <= value_row[lane][APP_W-1];
     end
+  end
+
+  // The first-edge flag selects the check-node base in every lane. It is registered once per
+  // lane group and kept, so that synthesis does not merge the copies into one wide net.
+  for (genvar copy = 0; copy < COPIES; copy++) begin : g_first
+    (* keep *) logic first_q;
+
+    always_ff @(posedge clk) begin
+      first_q <= s6.meta.position == '0;
+    end
+
+    assign s7_first[copy] = first_q;
   end
 
   // BACK-END START

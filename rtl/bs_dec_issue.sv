@@ -20,6 +20,8 @@ module bs_dec_issue
     output logic                      head_pop,
     output logic                      fetch_enable,
     output logic                      fetch_restart,
+    input  logic        [  COL_W-1:0] pop_column,
+    input  logic        [  COL_W-1:0] hold_column,
     // HAZARD SOURCES
     input  logic                      record_full,
     input  logic        [LAYER_W-1:0] record_layer,
@@ -30,6 +32,8 @@ module bs_dec_issue
     // ISSUED EDGE
     output logic                      s1_valid,
     output edge_front_t               s1,
+    output logic        [  COL_W-1:0] s1_app_column,    // copies of s1.meta.column
+    output logic        [  COL_W-1:0] s1_plane_column,
     output logic                      stall             // one pulse a cycle held for a hazard
 );
 
@@ -65,6 +69,9 @@ module bs_dec_issue
   logic                     stopping;
   logic                     limit_pass;
   logic                     hazard;
+  logic                     hazard_q;
+  logic                     pop_marked;
+  logic                     hold_marked;
   logic                     record_wait;
   logic                     candidate;
   logic                     issue;
@@ -86,7 +93,22 @@ module bs_dec_issue
   // so that the flags stay defined.
   assign marks_padded = (1 << COL_W)'(marks_q);
   assign touched_padded = (1 << COL_W)'(touched_q);
-  assign hazard = marks_padded[head.column];
+  assign hazard = hazard_q;
+
+  // HAZARD LOOKAHEAD
+  // The mark of the next head is looked up from the marks as they will be after this cycle's
+  // clear and issue, for both outcomes of the issue decision, which then only picks one.
+  assign pop_marked = (marks_padded[pop_column] && !(clear_valid && clear_column == pop_column)) ||
+      pop_column == head.column;
+  assign hold_marked = marks_padded[hold_column] && !(clear_valid && clear_column == hold_column);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hazard_q <= 1'b0;
+    end else begin
+      hazard_q <= issue ? pop_marked : hold_marked;
+    end
+  end
 
   // The back end holds one pass record at a time, so the last edge of a pass waits until the
   // previous pass has had one cycle per edge in the back end. A pass of iteration 1 or later
@@ -228,8 +250,18 @@ module bs_dec_issue
     end
   end
 
+  // The column is registered three times, for the pipeline, the APP RAM and the slot buffer, to
+  // split its fan-out. The copies are kept so that synthesis does not merge them again.
+  (* keep *) logic [COL_W-1:0] app_column_q;
+  (* keep *) logic [COL_W-1:0] plane_column_q;
+
   always_ff @(posedge clk) begin
-    s1 <= issued;
+    s1             <= issued;
+    app_column_q   <= head.column;
+    plane_column_q <= head.column;
   end
+
+  assign s1_app_column   = app_column_q;
+  assign s1_plane_column = plane_column_q;
 
 endmodule

@@ -12,6 +12,8 @@ package bs_dec_pkg;
   localparam int unsigned Q_LEVEL_W = $clog2(Q_FIFO_DEPTH) + 1;
   localparam int unsigned OR_GROUP = 16;  // lanes in the first level of a lane reduction
   localparam int unsigned OR_GROUPS = (Z + OR_GROUP - 1) / OR_GROUP;
+  localparam int unsigned COPY_LANES = 16;  // lanes served by one copy of a wide control flop
+  localparam int unsigned COPIES = (Z + COPY_LANES - 1) / COPY_LANES;
 
   // CHECK-NODE RECORDS
   typedef struct packed {

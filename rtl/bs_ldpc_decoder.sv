@@ -23,6 +23,8 @@ module bs_ldpc_decoder
   logic                           head_pop;
   logic                           fetch_enable;
   logic                           fetch_restart;
+  logic          [     COL_W-1:0] pop_column;
+  logic          [     COL_W-1:0] hold_column;
 
   bs_dec_fetch u_fetch (
       .clk        (clk),
@@ -33,7 +35,9 @@ module bs_ldpc_decoder
       .pop        (head_pop),
       .head_valid (head_valid),
       .head       (head),
-      .head_number(head_number)
+      .head_number(head_number),
+      .pop_column (pop_column),
+      .hold_column(hold_column)
   );
 
   // ISSUE
@@ -45,6 +49,8 @@ module bs_ldpc_decoder
   logic                           end_tag;
   logic                           s1_valid;
   edge_front_t                    s1;
+  logic          [     COL_W-1:0] s1_app_column;
+  logic          [     COL_W-1:0] s1_plane_column;
   logic                           stall;
 
   bs_dec_issue u_issue (
@@ -63,6 +69,8 @@ module bs_ldpc_decoder
       .head_pop        (head_pop),
       .fetch_enable    (fetch_enable),
       .fetch_restart   (fetch_restart),
+      .pop_column      (pop_column),
+      .hold_column     (hold_column),
       .record_full     (record_full),
       .record_layer    (record_layer),
       .clear_valid     (clear_valid),
@@ -71,6 +79,8 @@ module bs_ldpc_decoder
       .end_tag         (end_tag),
       .s1_valid        (s1_valid),
       .s1              (s1),
+      .s1_app_column   (s1_app_column),
+      .s1_plane_column (s1_plane_column),
       .stall           (stall)
   );
 
@@ -89,6 +99,7 @@ module bs_ldpc_decoder
   logic          [EDGE_POS_W-1:0] pop_last_position;
   logic                           s7_valid;
   edge_meta_t                     s7_meta;
+  logic          [    COPIES-1:0] s7_first;
   logic          [   LAYER_W-1:0] s7_layer;
   app_t          [         Z-1:0] s7_q;
   mag_t          [         Z-1:0] s7_magnitude;
@@ -101,6 +112,8 @@ module bs_ldpc_decoder
       .offset           (cfg.offset),
       .s1_valid         (s1_valid),
       .s1               (s1),
+      .s1_app_column    (s1_app_column),
+      .s1_plane_column  (s1_plane_column),
       .app_ren          (app_ren),
       .app_raddr        (app_raddr),
       .app_rdata        (app_rdata),
@@ -116,6 +129,7 @@ module bs_ldpc_decoder
       .pop_last_position(pop_last_position),
       .s7_valid         (s7_valid),
       .s7_meta          (s7_meta),
+      .s7_first         (s7_first),
       .s7_layer         (s7_layer),
       .s7_q             (s7_q),
       .s7_magnitude     (s7_magnitude),
@@ -139,6 +153,7 @@ module bs_ldpc_decoder
       .rst_n        (rst_n),
       .s7_valid     (s7_valid),
       .s7_position  (s7_meta.position),
+      .s7_first     (s7_first),
       .s7_last      (s7_meta.last),
       .s7_layer     (s7_layer),
       .s7_magnitude (s7_magnitude),

@@ -18,6 +18,8 @@ bind bs_ldpc_decoder bs_ldpc_decoder_checker u_decoder_checker (
     .issue_last      (u_issue.head.last),
     .issue_position  (u_issue.position_q),
     .marks           (u_issue.marks_q),
+    .head_valid      (u_issue.head_valid),
+    .hazard          (u_issue.hazard),
     .clear_valid     (clear_valid),
     .clear_column    (clear_column),
     .app_ren         (app_ren),

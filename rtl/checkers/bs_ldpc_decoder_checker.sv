@@ -23,6 +23,8 @@ module bs_ldpc_decoder_checker
     input logic                    issue_last,
     input logic   [EDGE_POS_W-1:0] issue_position,
     input logic     [NUM_COLS-1:0] marks,
+    input logic                    head_valid,
+    input logic                    hazard,          // looked up a cycle ahead
     // SCOREBOARD AND APP PORTS
     input logic                    clear_valid,
     input logic       [ COL_W-1:0] clear_column,
@@ -82,6 +84,11 @@ module bs_ldpc_decoder_checker
       in_flight_q <= in_flight_q + COUNT_W'(issue) - COUNT_W'(app_wen);
     end
   end
+
+  hazard_lookahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> hazard == (32'(issue_column) < NUM_COLS && marks[issue_column]))
+  else $error("hazard flag %0b differs from the mark of column %0d", hazard, issue_column);
 
   issue_column_free :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> !marks[issue_column])
