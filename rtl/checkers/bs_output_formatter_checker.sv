@@ -47,12 +47,15 @@ module bs_output_formatter_checker
     stalled_beat_q <= output_beat;
   end
 
+  // Reset low in the sampled cycle also excuses the drop, because disable iff sees the current
+  // reset, which a testbench may release in the same time step.
   valid_held :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> m_tvalid)
+  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> m_tvalid || !rst_n)
   else $error("output valid dropped before ready");
 
   beat_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) stalled_q |-> output_beat == stalled_beat_q)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stalled_q |-> !rst_n || output_beat == stalled_beat_q)
   else $error("output beat changed while stalled");
 
   status_beat_marked :
