@@ -1,0 +1,758 @@
+package bs_ref_model_pkg;
+  import bs_pkg::*;
+  import bs_dec_model_pkg::*;
+
+  localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
+  localparam int unsigned OUT_BEATS = DATA_BEATS + 1;  // data beats and the status beat
+  localparam int unsigned INFO_BYTES = INFO_BITS / 8;
+  localparam int unsigned SLOT_RELEASE_SLACK = 64;  // cycles from a status beat to a free slot
+
+  // APB MAP
+  localparam logic [15:0] ADDR_STATUS = 16'h0008;
+  localparam logic [15:0] ADDR_IRQ_STATUS = 16'h000C;
+  localparam logic [15:0] ADDR_IRQ_ENABLE = 16'h0010;
+  localparam logic [15:0] ADDR_DEC_CFG = 16'h0014;
+  localparam logic [15:0] ADDR_ITER_LIMITS = 16'h0018;
+  localparam logic [15:0] ADDR_ERASED_THRESHOLD = 16'h001C;
+  localparam logic [15:0] ADDR_SENSE_TIMEOUT = 16'h0020;
+  localparam logic [15:0] ADDR_JOB_KEY = 16'h0040;
+  localparam logic [15:0] ADDR_JOB_SUBMIT = 16'h0044;
+  localparam logic [15:0] ADDR_CPL_HEAD = 16'h0048;
+  localparam logic [15:0] ADDR_CPL_POP = 16'h004C;
+  localparam logic [15:0] ADDR_MATRIX_COMMIT = 16'h0050;
+  localparam logic [15:0] ADDR_MATRIX_STATUS = 16'h0054;
+  localparam logic [15:0] ADDR_LLR_TABLE = 16'h0080;
+  localparam logic [15:0] ADDR_STAT = 16'h0100;
+  localparam logic [15:0] ADDR_STAT_CLEAR = 16'h0140;
+  localparam logic [15:0] ADDR_MATRIX = 16'h1000;
+
+  localparam logic [31:0] RESET_DEC_CFG = 32'h0000_0101;
+  localparam logic [31:0] RESET_ITER_LIMITS = 32'h1414_1414;
+  localparam logic [31:0] RESET_ERASED_THRESHOLD = 32'd64;
+  localparam logic [31:0] RESET_SENSE_TIMEOUT = 32'h0010_0000;
+  localparam logic [31:0] RESET_LLR_HARD = 32'h0000_00C4;
+  localparam logic [31:0] RESET_LLR_SOFT2 = 32'h0000_EA26;
+  localparam logic [31:0] RESET_LLR_SOFT3 = 32'hFDB9_1357;
+
+  // SENSE FAULTS
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_TRUNCATE,  // TLAST on beat param, before the expected last one
+    FAULT_OVERRUN,  // param beats past the expected last one
+    FAULT_STALL,  // a gap of param cycles in mid-packet, under the timeout
+    FAULT_LATE,  // first beat after the timeout
+    FAULT_STALL_TIMEOUT,  // a gap past the timeout after param beats
+    FAULT_WRONG_TID,  // a stray packet with a retired identifier goes first
+    FAULT_ALL_ONES  // the read returns an erased-looking H plane
+  } fault_e;
+
+  typedef struct {
+    fault_e      kind;
+    int unsigned param;
+    bit          after_next_request;  // late packet waits for the next request of its slot
+  } fault_t;
+
+  typedef enum int {
+    READ_PENDING,
+    READ_DELIVERED,
+    READ_TRUNCATED,
+    READ_OVERRUN,
+    READ_TIMED_OUT,
+    READ_CANCELLED
+  } read_result_e;
+
+  typedef enum int {
+    CHANNEL_SIMPLE,  // random errors at a set rate, soft bits mark weak cells
+    CHANNEL_GAUSSIAN  // threshold-voltage model of the channel note
+  } channel_e;
+
+  typedef class bs_ref_job;
+
+  // What the flash controller model was asked and what it sent back.
+  class bs_sense_record;
+    int unsigned  serial;
+    tid_t         tid;
+    key_t         key;
+    page_type_e   page_type;
+    read_mode_e   mode;
+    longint       accept_cycle;
+    longint       valid_cycle;  // first cycle the request was seen
+    bit           channel_idle;  // no other request was waiting or just accepted before it
+    fault_t       fault;
+    bit           pre_reset;  // accepted before the last reset of the block
+    int           source;  // pool index, or -1 for an erased page
+    plane_t       word;  // the stored codeword
+    plane_t       h;
+    plane_t       s1;
+    plane_t       s2;
+    int unsigned  expected_beats;
+    int unsigned  beats_sent;
+    read_result_e result;
+    bs_ref_job    job;
+
+    // SENDING
+    bit           stray;  // not an answer to a request, dropped by the block
+    logic [TID_W-1:0] send_tid;
+    int unsigned  send_beats;  // beats of the packet as sent
+    longint       ready_cycle;
+    longint       last_activity;  // arm or last accepted beat, for the timeout guard
+    bit           urgent;  // sent ahead of other ready packets
+    bit           planes_made;
+    longint       start_cycle;  // first beat driven
+    bit           counted_drop;  // the block counts this packet in TID_DROPS
+    bit           timed_out_inside;  // the timeout fell inside the packet
+    int unsigned  beats_after_reset;
+
+    function new();
+      result = READ_PENDING;
+      job    = null;
+      pre_reset = 1'b0;
+      beats_sent = 0;
+      stray = 1'b0;
+      urgent = 1'b0;
+      planes_made = 1'b0;
+      counted_drop = 1'b0;
+      timed_out_inside = 1'b0;
+      beats_after_reset = 0;
+      fault.kind = FAULT_NONE;
+      fault.param = 0;
+      fault.after_next_request = 1'b0;
+    endfunction
+
+    function int unsigned hard_zeros();
+      int unsigned count = 0;
+      for (int c = 0; c < NUM_COLS; c++) count += Z - $countones(h[c]);
+      return count;
+    endfunction
+  endclass
+
+  // One packet as the output sink captured it.
+  class bs_out_packet;
+    logic [TAG_W-1:0]  tid;
+    logic [BEAT_W-1:0] data[$];
+    bit                user[$];
+    bit                last[$];
+    longint            end_cycle;
+  endclass
+
+  typedef enum int {
+    JOB_QUEUED,
+    JOB_WAIT_REQUEST,
+    JOB_WAIT_READ,
+    JOB_FINAL,
+    JOB_DONE,
+    JOB_LOST
+  } job_state_e;
+
+  class bs_ref_job;
+    int unsigned      serial;
+    logic [TAG_W-1:0] tag;
+    key_t             key;
+    page_type_e       page_type;
+    step_e            first_step;
+    step_e            last_step;
+    bit               learn;
+    job_state_e       state;
+    step_e            step;
+    int               slot;
+    int unsigned      reads;
+    int unsigned      decodes;
+    bit               crc_failed;
+    int unsigned      last_iterations;
+    bs_sense_record   record;
+    step_e            steps_run[$];
+    read_mode_e       modes_read[$];
+    longint           submit_cycle;
+    longint           done_cycle;
+
+    // EXPECTED RESULT
+    status_e          status;
+    cpl_t             cpl;
+    bit               send_data;
+    bit               send_erased;
+    plane_t           x;
+    plane_t           stored;
+
+    function new();
+      state = JOB_QUEUED;
+      slot = -1;
+      reads = 0;
+      decodes = 0;
+      crc_failed = 1'b0;
+      last_iterations = 0;
+      record = null;
+      send_data = 1'b0;
+      send_erased = 1'b0;
+    endfunction
+
+    function string describe();
+      return $sformatf("job %0d (tag 0x%02h key 0x%08h steps %0d-%0d)", serial, tag, key,
+                       first_step, last_step);
+    endfunction
+  endclass
+
+  // CRC-32 OF THE INFORMATION BLOCK
+  function automatic logic [31:0] crc32_word(plane_t word);
+    logic [31:0] crc;
+    logic [7:0]  value;
+    crc = 32'hFFFF_FFFF;
+    for (int i = 0; i < USER_BYTES; i++) begin
+      value = word[i/32][8*(i%32)+:8];
+      crc ^= {24'h0, value};
+      for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
+    end
+    return ~crc;
+  endfunction
+
+  function automatic bit crc32_ok(plane_t word);
+    return crc32_word(word) == word[INFO_COLS-1][Z-1-:32];
+  endfunction
+
+  function automatic read_mode_e step_mode(step_e step);
+    case (step)
+      STEP_HARD:  return READ_HARD;
+      STEP_SOFT2: return READ_SOFT2;
+      default:    return READ_SOFT3;
+    endcase
+  endfunction
+
+  function automatic int unsigned mode_beats(read_mode_e mode);
+    case (mode)
+      READ_HARD:  return PLANE_BEATS;
+      READ_SOFT2: return 2 * PLANE_BEATS;
+      default:    return 3 * PLANE_BEATS;
+    endcase
+  endfunction
+
+  // Beat b of a plane in sense and output order.
+  function automatic logic [BEAT_W-1:0] plane_beat(plane_t plane, int unsigned beat);
+    return plane[beat/BEATS_PER_COL][BEAT_W*(beat%BEATS_PER_COL)+:BEAT_W];
+  endfunction
+
+  // The block as firmware and the flash controller see it.
+  class bs_ref_model;
+    bs_dec_model    dec;
+    string          messages[$];  // mismatches, drained by the harness
+    string          notes[$];
+    bit             verbose;
+
+    // REGISTER MIRROR
+    logic [31:0]    dec_cfg;
+    logic [31:0]    iter_limits;
+    logic [31:0]    erased_threshold;
+    logic [31:0]    sense_timeout;
+    logic [31:0]    llr_table[4][3];
+    logic [31:0]    job_key;
+    matrix_entry_t  matrix_image[MAX_EDGES];
+    bit             matrix_committed;
+
+    // JOBS
+    bs_ref_job      jobs[$];  // every job since time 0
+    bs_ref_job      queued[$];
+    bs_ref_job      slot_job[NUM_SLOTS];
+    logic [GEN_W-1:0] slot_gen[NUM_SLOTS];
+    longint         slot_free_cycle[NUM_SLOTS];  // status beat of the slot's last job
+    bit             slot_free_known[NUM_SLOTS];  // its completion could be pushed at once
+    cpl_t           cpl_expected[$];  // pushed and not yet popped, oldest first
+    int unsigned    job_serial;
+    int unsigned    resets;
+
+    // STATISTICS
+    longint unsigned stat[NUM_STATS];
+    bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
+    int unsigned    tid_drops_total;
+
+    function new();
+      dec = new();
+      verbose = 1'b0;
+      job_serial = 0;
+      resets = 0;
+      tid_drops_total = 0;
+      matrix_committed = 1'b0;
+      foreach (matrix_image[e]) matrix_image[e] = '0;
+      reset();
+    endfunction
+
+    function void error(string text);
+      messages.push_back(text);
+    endfunction
+
+    function void note(string text);
+      if (verbose) $display("model: %s", text);
+    endfunction
+
+    // RESET
+    function void reset();
+      foreach (jobs[i]) begin
+        if (jobs[i].state != JOB_DONE) jobs[i].state = JOB_LOST;
+      end
+      queued.delete();
+      cpl_expected.delete();
+      foreach (slot_job[s]) slot_job[s] = null;
+      foreach (slot_gen[s]) slot_gen[s] = '0;
+      foreach (slot_free_cycle[s]) slot_free_cycle[s] = 0;
+      foreach (slot_free_known[s]) slot_free_known[s] = 1'b1;
+      foreach (stat[n]) stat[n] = 0;
+      sense_error = 1'b0;
+      dec_cfg = RESET_DEC_CFG;
+      iter_limits = RESET_ITER_LIMITS;
+      erased_threshold = RESET_ERASED_THRESHOLD;
+      sense_timeout = RESET_SENSE_TIMEOUT;
+      job_key = '0;
+      for (int t = 0; t < 4; t++) begin
+        llr_table[t][0] = RESET_LLR_HARD;
+        llr_table[t][1] = RESET_LLR_SOFT2;
+        llr_table[t][2] = RESET_LLR_SOFT3;
+      end
+      matrix_committed = 1'b0;
+      resets++;
+    endfunction
+
+    // CONFIGURATION
+    function int unsigned offset();
+      return dec_cfg[3:0];
+    endfunction
+
+    function bit early_term();
+      return dec_cfg[8];
+    endfunction
+
+    function int unsigned iter_limit(step_e step);
+      return iter_limits[8*step+:ITER_W];
+    endfunction
+
+    function int unsigned timeout_cycles();
+      return sense_timeout[TIMEOUT_W-1:0];
+    endfunction
+
+    function llr_tables_t tables();
+      llr_tables_t result;
+      for (int t = 0; t < 4; t++) begin
+        result[t].hard  = llr_table[t][0][7:0];
+        result[t].soft2 = llr_table[t][1][15:0];
+        result[t].soft3 = llr_table[t][2];
+      end
+      return result;
+    endfunction
+
+    static function logic [31:0] merge(logic [31:0] old, logic [31:0] data, logic [3:0] strb);
+      logic [31:0] result;
+      for (int b = 0; b < 4; b++) result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+      return result;
+    endfunction
+
+    // A write that the block completed without an error.
+    function void observe_write(logic [15:0] addr, logic [31:0] data, logic [3:0] strb,
+                                longint cycle);
+      if (addr >= ADDR_MATRIX && addr < ADDR_MATRIX + 4 * MAX_EDGES) begin
+        matrix_image[(addr-ADDR_MATRIX)/4] = matrix_entry_t'(data[MATRIX_ENTRY_W-1:0]);
+        matrix_committed = 1'b0;
+        return;
+      end
+      if (addr >= ADDR_LLR_TABLE && addr < ADDR_LLR_TABLE + 16'h40 && addr[3:2] != 2'd3) begin
+        llr_table[addr[5:4]][addr[3:2]] = merge(llr_table[addr[5:4]][addr[3:2]], data, strb);
+        return;
+      end
+      case (addr)
+        ADDR_DEC_CFG:          dec_cfg = merge(dec_cfg, data, strb) & 32'h0000_010F;
+        ADDR_ITER_LIMITS:      iter_limits = merge(iter_limits, data, strb) & 32'h3F3F_3F3F;
+        ADDR_ERASED_THRESHOLD: erased_threshold = merge(erased_threshold, data, strb) & 32'hFFFF;
+        ADDR_SENSE_TIMEOUT:    sense_timeout = merge(sense_timeout, data, strb) & 32'hFF_FFFF;
+        ADDR_JOB_KEY:          job_key = merge(job_key, data, strb) & 32'h3FFF_FFFF;
+        ADDR_JOB_SUBMIT:       submit(data, cycle);
+        ADDR_CPL_POP:          observe_pop();
+        ADDR_MATRIX_COMMIT:    commit_matrix();
+        ADDR_STAT_CLEAR:       foreach (stat[n]) stat[n] = 0;
+        ADDR_IRQ_STATUS:       if (strb[0] && data[2]) sense_error = 1'b0;
+        default:               ;
+      endcase
+    endfunction
+
+    function void commit_matrix();
+      matrix_entry_t entries[$];
+      foreach (matrix_image[e]) entries.push_back(matrix_image[e]);
+      matrix_committed = dec.set_matrix(entries);
+      if (!matrix_committed) note({"matrix commit fails: ", dec.matrix_error});
+    endfunction
+
+    // JOB SUBMIT
+    function void submit(logic [31:0] command, longint cycle);
+      bs_ref_job job = new();
+      job.serial       = job_serial++;
+      job.tag          = command[7:0];
+      job.page_type    = page_type_e'(command[9:8]);
+      job.first_step   = step_e'(command[13:12]);
+      job.last_step    = step_e'(command[15:14]);
+      job.learn        = command[16];
+      job.key          = key_t'(job_key[KEY_W-1:0]);
+      job.step         = job.first_step;
+      job.submit_cycle = cycle;
+      if (job.first_step > job.last_step)
+        error($sformatf("%s accepted with first step after last", job.describe()));
+      if (!matrix_committed) error($sformatf("%s accepted without a valid matrix", job.describe()));
+      jobs.push_back(job);
+      queued.push_back(job);
+      note($sformatf("submit %s", job.describe()));
+    endfunction
+
+    // SENSE REQUEST
+    function void observe_request(bs_sense_record rec);
+      int unsigned slot = rec.tid.slot;
+      bs_ref_job   job;
+      int          found = -1;
+
+      if (slot >= NUM_SLOTS) begin
+        error($sformatf("sense request with slot %0d", slot));
+        return;
+      end
+      if (rec.tid.gen != GEN_W'(slot_gen[slot] + 1)) begin
+        error($sformatf(
+              "sense request of slot %0d carries generation %0d, expected %0d",
+              slot,
+              rec.tid.gen,
+              GEN_W'(slot_gen[slot] + 1)
+              ));
+      end
+      slot_gen[slot] = rec.tid.gen;
+
+      job = slot_job[slot];
+
+      // Two jobs with one tag, key and status word cannot be told apart by their packets, so
+      // the packet taken for this slot's job may have been the other slot's.
+      if (job != null && job.state == JOB_FINAL) begin
+        foreach (jobs[i]) begin
+          if (jobs[i].state == JOB_DONE && jobs[i].slot >= 0 && jobs[i].slot != int'(slot) &&
+              slot_job[jobs[i].slot] == null && jobs[i].tag == job.tag &&
+              jobs[i].key == job.key && jobs[i].cpl == job.cpl) begin
+            slot_job[jobs[i].slot] = job;
+            job.slot = jobs[i].slot;
+            jobs[i].slot = slot;
+            slot_job[slot] = null;
+            job = null;
+            break;
+          end
+        end
+      end
+
+      if (job == null) begin
+        foreach (queued[i]) begin
+          if (queued[i].key == rec.key && queued[i].page_type == rec.page_type) begin
+            found = i;
+            break;
+          end
+        end
+        if (found < 0) begin
+          error($sformatf(
+                "sense request tid 0x%02h key 0x%08h matches no queued job", rec.tid, rec.key));
+          return;
+        end
+        job = queued[found];
+        queued.delete(found);
+        job.slot = slot;
+        job.state = JOB_WAIT_REQUEST;
+        slot_job[slot] = job;
+        // The job was taken shortly before its request appeared, when the channel was idle.
+        for (int s = 0; s < slot; s++) begin
+          if (slot_job[s] == null && slot_free_known[s] && rec.channel_idle &&
+              rec.valid_cycle > slot_free_cycle[s] + SLOT_RELEASE_SLACK) begin
+            error($sformatf("%s took slot %0d while slot %0d was free", job.describe(), slot, s));
+            break;
+          end
+        end
+      end
+
+      if (job.state != JOB_WAIT_REQUEST) begin
+        error($sformatf(
+              "sense request tid 0x%02h for %s, which expects no read now", rec.tid, job.describe()
+              ));
+        return;
+      end
+      if (rec.key != job.key || rec.page_type != job.page_type)
+        error($sformatf(
+              "sense request key 0x%08h type %0d for %s", rec.key, rec.page_type, job.describe()));
+      if (rec.mode != step_mode(job.step))
+        error($sformatf(
+              "sense request mode %0d for %s in step %0d", rec.mode, job.describe(), job.step));
+      job.state = JOB_WAIT_READ;
+      job.record = rec;
+      job.reads++;
+      job.modes_read.push_back(rec.mode);
+      rec.job = job;
+      note($sformatf("request tid 0x%02h mode %0d for %s", rec.tid, rec.mode, job.describe()));
+    endfunction
+
+    // READ END
+    // Called once the outcome of a read is fixed by what the flash model sent.
+    function void observe_read_end(bs_sense_record rec);
+      bs_ref_job job = rec.job;
+      if (job == null || rec.pre_reset) return;
+      if (job.state != JOB_WAIT_READ || job.record != rec) begin
+        error(
+            $sformatf(
+            "read of tid 0x%02h ended for %s in state %s", rec.tid, job.describe(), job.state.name()
+            ));
+        return;
+      end
+      case (rec.result)
+        READ_TRUNCATED: begin
+          sense_error = 1'b1;
+          stat[STAT_TRUNCATED]++;
+          finish(job, STATUS_TRUNCATED);
+        end
+        READ_OVERRUN: begin
+          sense_error = 1'b1;
+          stat[STAT_OVERRUN]++;
+          finish(job, STATUS_OVERRUN);
+        end
+        READ_TIMED_OUT: begin
+          sense_error = 1'b1;
+          stat[STAT_TIMEOUT]++;
+          finish(job, STATUS_TIMEOUT);
+        end
+        READ_DELIVERED: begin
+          if (job.reads == 1 && rec.hard_zeros() <= erased_threshold) begin
+            stat[STAT_ERASED]++;
+            job.send_erased = 1'b1;
+            finish(job, STATUS_ERASED);
+          end else begin
+            decode(job, rec);
+          end
+        end
+        default: error($sformatf("read of tid 0x%02h ended without a result", rec.tid));
+      endcase
+    endfunction
+
+    // A packet the block must drop for its identifier, counted in TID_DROPS.
+    function void observe_drop();
+      sense_error = 1'b1;
+      stat[STAT_TID_DROPS]++;
+      tid_drops_total++;
+    endfunction
+
+    // DECODE AND ESCALATION
+    function void decode(bs_ref_job job, bs_sense_record rec);
+      plane_t no_mask;
+      int unsigned limit = iter_limit(job.step);
+      foreach (no_mask[c]) no_mask[c] = '0;
+      dec.set_offset(offset());
+      dec.set_early_term(early_term());
+      dec.set_tables(tables());
+      dec.decode_planes(rec.h, rec.s1, rec.s2, no_mask, rec.mode, rec.page_type, 1'b0, limit);
+      job.decodes++;
+      job.steps_run.push_back(job.step);
+      job.last_iterations = dec.iterations;
+      stat[STAT_DECODES]++;
+      stat[STAT_ITERATIONS] += dec.iterations;
+      note($sformatf(
+           "%s step %0d decode %s in %0d iterations",
+           job.describe(),
+           job.step,
+           dec.success ? "succeeds" : "fails",
+           dec.iterations
+           ));
+      if (!dec.success) begin
+        stat[STAT_DECODE_FAILS]++;
+        escalate(job);
+        return;
+      end
+      if (!dec.syndrome_zero(dec.x))
+        error("decoder model declared success with a nonzero syndrome");
+      if (!crc32_ok(dec.x)) begin
+        stat[STAT_CRC_FAILS]++;
+        job.crc_failed = 1'b1;
+        escalate(job);
+        return;
+      end
+      job.x = dec.x;
+      job.stored = rec.word;
+      job.send_data = 1'b1;
+      finish(job, STATUS_OK);
+    endfunction
+
+    // Without a defect entry the mask step after a failed 3-bit decode has nothing new to try.
+    function void escalate(bs_ref_job job);
+      if (job.step == job.last_step || job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
+        job.step = job.last_step;
+        finish(job, STATUS_UNCORRECTABLE);
+        return;
+      end
+      job.step = step_e'(job.step + 1);
+      job.state = JOB_WAIT_REQUEST;
+    endfunction
+
+    function void finish(bs_ref_job job, status_e status);
+      job.status             = status;
+      job.cpl                = '0;
+      job.cpl.tag            = job.tag;
+      job.cpl.status         = status;
+      job.cpl.step           = job.step;
+      job.cpl.iterations     = ITER_W'(job.last_iterations);
+      job.cpl.flags.crc_failed = job.crc_failed;
+      job.state              = JOB_FINAL;
+      note($sformatf("%s ends %s in step %0d", job.describe(), status.name(), job.step));
+    endfunction
+
+    // OUTPUT PACKET
+    function void observe_packet(bs_out_packet packet);
+      bs_ref_job   job = null;
+      int unsigned count = packet.data.size();
+      logic [BEAT_W-1:0] status_beat;
+      logic [BEAT_W-1:0] expected_beat;
+      int unsigned wrong;
+
+      // With a tag in use twice, the status word tells the jobs apart.
+      foreach (jobs[i]) begin
+        if (jobs[i].state == JOB_FINAL && jobs[i].tag == packet.tid) begin
+          if (job == null) job = jobs[i];
+          if (count > 0 && packet.data[count-1][31:0] == jobs[i].cpl &&
+              packet.data[count-1][61:32] == jobs[i].key) begin
+            job = jobs[i];
+            break;
+          end
+        end
+      end
+      if (job == null) begin
+        string states = "";
+        foreach (jobs[i]) begin
+          if (jobs[i].tag == packet.tid && jobs[i].state != JOB_DONE && jobs[i].state != JOB_LOST)
+            states = {states, " ", jobs[i].state.name()};
+        end
+        error($sformatf(
+              "output packet of %0d beats for tag 0x%02h, which has no finished job%s",
+              count,
+              packet.tid,
+              states == "" ? "" : {" (active:", states, ")"}
+              ));
+        return;
+      end
+
+      // framing
+      for (int b = 0; b < count; b++) begin
+        if (packet.user[b] != (b == count - 1) || packet.last[b] != (b == count - 1)) begin
+          error($sformatf(
+                "%s output beat %0d of %0d has tuser %0d tlast %0d",
+                job.describe(),
+                b,
+                count,
+                packet.user[b],
+                packet.last[b]
+                ));
+          break;
+        end
+      end
+      if (count != ((job.send_data || job.send_erased) ? OUT_BEATS : 1)) begin
+        error($sformatf("%s status %s sent %0d beats", job.describe(), job.status.name(), count));
+      end
+
+      // status beat
+      status_beat = packet.data[count-1];
+      if (status_beat[31:0] != job.cpl)
+        error($sformatf(
+              "%s status beat entry 0x%08h, expected 0x%08h",
+              job.describe(),
+              status_beat[31:0],
+              job.cpl
+              ));
+      if (status_beat[61:32] != job.key)
+        error($sformatf("%s status beat key 0x%08h", job.describe(), status_beat[61:32]));
+      if (status_beat[BEAT_W-1:62] != '0)
+        error($sformatf("%s status beat upper bits 0x%h", job.describe(), status_beat[BEAT_W-1:62]
+              ));
+
+      // data beats
+      if (count == OUT_BEATS && (job.send_data || job.send_erased)) begin
+        wrong = 0;
+        for (int b = 0; b < DATA_BEATS; b++) begin
+          expected_beat = job.send_erased ? '1 : plane_beat(job.x, b);
+          if (packet.data[b] != expected_beat) begin
+            if (wrong == 0)
+              error($sformatf(
+                    "%s data beat %0d is 0x%032h, expected 0x%032h",
+                    job.describe(),
+                    b,
+                    packet.data[b],
+                    expected_beat
+                    ));
+            wrong++;
+          end
+          if (job.send_data && packet.data[b] != plane_beat(job.stored, b) && wrong == 0) begin
+            error($sformatf(
+                  "%s declared OK but beat %0d differs from the stored codeword", job.describe(), b
+                  ));
+            wrong++;
+          end
+        end
+        if (wrong > 1) error($sformatf("%s has %0d wrong data beats", job.describe(), wrong));
+      end
+
+      job.state = JOB_DONE;
+      job.done_cycle = packet.end_cycle;
+      if (job.slot >= 0 && slot_job[job.slot] == job) begin
+        slot_job[job.slot] = null;
+        slot_free_cycle[job.slot] = packet.end_cycle;
+        slot_free_known[job.slot] = cpl_expected.size() < CPL_QUEUE_DEPTH;
+      end
+      cpl_expected.push_back(job.cpl);
+      stat[STAT_JOBS_DONE]++;
+      note($sformatf("%s output checked", job.describe()));
+    endfunction
+
+    // COMPLETION QUEUE
+    function void observe_pop();
+      if (cpl_expected.size() == 0) begin
+        error("CPL_POP accepted with no completion expected");
+        return;
+      end
+      void'(cpl_expected.pop_front());
+    endfunction
+
+    // A CPL_HEAD read. Zero is accepted while the oldest entry may not be pushed yet.
+    function void observe_head(logic [31:0] value);
+      if (value == '0) return;
+      if (cpl_expected.size() == 0) begin
+        error($sformatf("CPL_HEAD reads 0x%08h with no completion expected", value));
+        return;
+      end
+      if (value != cpl_expected[0])
+        error($sformatf("CPL_HEAD reads 0x%08h, expected 0x%08h", value, cpl_expected[0]));
+    endfunction
+
+    // SUMMARY
+    function int unsigned outstanding();
+      int unsigned count = 0;
+      foreach (jobs[i]) begin
+        if (jobs[i].state != JOB_DONE && jobs[i].state != JOB_LOST) count++;
+      end
+      return count;
+    endfunction
+
+    function int unsigned count_status(status_e status, int unsigned from_serial = 0);
+      int unsigned count = 0;
+      foreach (jobs[i]) begin
+        if (jobs[i].serial >= from_serial && jobs[i].state == JOB_DONE && jobs[i].status == status)
+          count++;
+      end
+      return count;
+    endfunction
+
+    function bs_ref_job find_tag(logic [TAG_W-1:0] tag);
+      for (int i = jobs.size() - 1; i >= 0; i--) begin
+        if (jobs[i].tag == tag) return jobs[i];
+      end
+      return null;
+    endfunction
+
+    function string pending_list();
+      string text = "";
+      foreach (jobs[i]) begin
+        if (jobs[i].state != JOB_DONE && jobs[i].state != JOB_LOST)
+          text = {
+            text,
+            $sformatf("\n  %s step %0d %s", jobs[i].describe(), jobs[i].step, jobs[i].state.name())
+          };
+      end
+      return text;
+    endfunction
+  endclass
+
+endpackage

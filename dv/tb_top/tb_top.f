@@ -1,0 +1,23 @@
+-f rtl/bs_ldpc_top.f
+rtl/checkers/bs_ram_checker.sv
+rtl/checkers/bs_fifo_checker.sv
+rtl/checkers/bs_fifo_bind.sv
+rtl/checkers/bs_apb_regs_checker.sv
+rtl/checkers/bs_apb_regs_bind.sv
+rtl/checkers/bs_job_scheduler_checker.sv
+rtl/checkers/bs_job_scheduler_bind.sv
+rtl/checkers/bs_sense_rx_checker.sv
+rtl/checkers/bs_sense_rx_bind.sv
+rtl/checkers/bs_slot_buffer_checker.sv
+rtl/checkers/bs_slot_buffer_bind.sv
+rtl/checkers/bs_output_formatter_checker.sv
+rtl/checkers/bs_output_formatter_bind.sv
++incdir+dv/tb_top
+dv/model/bs_dec_model_pkg.sv
+dv/model/bs_ref_model_pkg.sv
+dv/model/bs_ref_regs_pkg.sv
+dv/tb_top/bs_tb_apb_master.sv
+dv/tb_top/bs_tb_flash_model.sv
+dv/tb_top/bs_tb_out_sink.sv
+dv/tb_top/bs_tb_dram_slave.sv
+dv/tb_top/tb_top.sv

@@ -1,0 +1,604 @@
+`timescale 1ns / 1ps
+
+module tb_top;
+  import bs_pkg::*;
+  import bs_dec_model_pkg::*;
+  import bs_ref_model_pkg::*;
+
+  localparam int unsigned AXI_ID_W = 3;
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 128;
+  localparam longint DEFAULT_WATCHDOG = 4_000_000;
+  localparam int unsigned POLL_LIMIT = 20_000;  // APB polls before a wait counts as hung
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // APB
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [15:0] paddr;
+  logic [2:0]  pprot;
+  logic [31:0] pwdata;
+  logic [3:0]  pstrb;
+  logic        pready;
+  logic [31:0] prdata;
+  logic        pslverr;
+
+  // SENSE REQUEST AND DATA
+  logic              sense_req_valid;
+  logic              sense_req_ready;
+  logic [TID_W-1:0]  sense_req_tid;
+  logic [KEY_W-1:0]  sense_req_key;
+  logic [1:0]        sense_req_page_type;
+  logic [1:0]        sense_req_mode;
+  logic              sense_flush_req;
+  logic              sense_flush_ack;
+  logic              s_sense_tvalid;
+  logic              s_sense_tready;
+  logic [BEAT_W-1:0] s_sense_tdata;
+  logic              s_sense_tlast;
+  logic [TID_W-1:0]  s_sense_tid;
+
+  // DRAM
+  logic                    m_axi_awvalid;
+  logic                    m_axi_awready;
+  logic [AXI_ID_W-1:0]     m_axi_awid;
+  logic [AXI_ADDR_W-1:0]   m_axi_awaddr;
+  logic [7:0]              m_axi_awlen;
+  logic [2:0]              m_axi_awsize;
+  logic [1:0]              m_axi_awburst;
+  logic [3:0]              m_axi_awcache;
+  logic [2:0]              m_axi_awprot;
+  logic                    m_axi_wvalid;
+  logic                    m_axi_wready;
+  logic [AXI_DATA_W-1:0]   m_axi_wdata;
+  logic [AXI_DATA_W/8-1:0] m_axi_wstrb;
+  logic                    m_axi_wlast;
+  logic                    m_axi_bvalid;
+  logic                    m_axi_bready;
+  logic [AXI_ID_W-1:0]     m_axi_bid;
+  logic [1:0]              m_axi_bresp;
+  logic                    m_axi_arvalid;
+  logic                    m_axi_arready;
+  logic [AXI_ID_W-1:0]     m_axi_arid;
+  logic [AXI_ADDR_W-1:0]   m_axi_araddr;
+  logic [7:0]              m_axi_arlen;
+  logic [2:0]              m_axi_arsize;
+  logic [1:0]              m_axi_arburst;
+  logic [3:0]              m_axi_arcache;
+  logic [2:0]              m_axi_arprot;
+  logic                    m_axi_rvalid;
+  logic                    m_axi_rready;
+  logic [AXI_ID_W-1:0]     m_axi_rid;
+  logic [AXI_DATA_W-1:0]   m_axi_rdata;
+  logic [1:0]              m_axi_rresp;
+  logic                    m_axi_rlast;
+
+  // OUTPUT
+  logic              m_out_tvalid;
+  logic              m_out_tready;
+  logic [BEAT_W-1:0] m_out_tdata;
+  logic              m_out_tlast;
+  logic [TAG_W-1:0]  m_out_tid;
+  logic [0:0]        m_out_tuser;
+  logic              irq;
+
+  // DESIGN
+  bs_ldpc_top dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .psel               (psel),
+      .penable            (penable),
+      .pwrite             (pwrite),
+      .paddr              (paddr),
+      .pprot              (pprot),
+      .pwdata             (pwdata),
+      .pstrb              (pstrb),
+      .pready             (pready),
+      .prdata             (prdata),
+      .pslverr            (pslverr),
+      .sense_req_valid    (sense_req_valid),
+      .sense_req_ready    (sense_req_ready),
+      .sense_req_tid      (sense_req_tid),
+      .sense_req_key      (sense_req_key),
+      .sense_req_page_type(sense_req_page_type),
+      .sense_req_mode     (sense_req_mode),
+      .sense_flush_req    (sense_flush_req),
+      .sense_flush_ack    (sense_flush_ack),
+      .s_sense_tvalid     (s_sense_tvalid),
+      .s_sense_tready     (s_sense_tready),
+      .s_sense_tdata      (s_sense_tdata),
+      .s_sense_tlast      (s_sense_tlast),
+      .s_sense_tid        (s_sense_tid),
+      .m_axi_awvalid      (m_axi_awvalid),
+      .m_axi_awready      (m_axi_awready),
+      .m_axi_awid         (m_axi_awid),
+      .m_axi_awaddr       (m_axi_awaddr),
+      .m_axi_awlen        (m_axi_awlen),
+      .m_axi_awsize       (m_axi_awsize),
+      .m_axi_awburst      (m_axi_awburst),
+      .m_axi_awcache      (m_axi_awcache),
+      .m_axi_awprot       (m_axi_awprot),
+      .m_axi_wvalid       (m_axi_wvalid),
+      .m_axi_wready       (m_axi_wready),
+      .m_axi_wdata        (m_axi_wdata),
+      .m_axi_wstrb        (m_axi_wstrb),
+      .m_axi_wlast        (m_axi_wlast),
+      .m_axi_bvalid       (m_axi_bvalid),
+      .m_axi_bready       (m_axi_bready),
+      .m_axi_bid          (m_axi_bid),
+      .m_axi_bresp        (m_axi_bresp),
+      .m_axi_arvalid      (m_axi_arvalid),
+      .m_axi_arready      (m_axi_arready),
+      .m_axi_arid         (m_axi_arid),
+      .m_axi_araddr       (m_axi_araddr),
+      .m_axi_arlen        (m_axi_arlen),
+      .m_axi_arsize       (m_axi_arsize),
+      .m_axi_arburst      (m_axi_arburst),
+      .m_axi_arcache      (m_axi_arcache),
+      .m_axi_arprot       (m_axi_arprot),
+      .m_axi_rvalid       (m_axi_rvalid),
+      .m_axi_rready       (m_axi_rready),
+      .m_axi_rid          (m_axi_rid),
+      .m_axi_rdata        (m_axi_rdata),
+      .m_axi_rresp        (m_axi_rresp),
+      .m_axi_rlast        (m_axi_rlast),
+      .m_out_tvalid       (m_out_tvalid),
+      .m_out_tready       (m_out_tready),
+      .m_out_tdata        (m_out_tdata),
+      .m_out_tlast        (m_out_tlast),
+      .m_out_tid          (m_out_tid),
+      .m_out_tuser        (m_out_tuser),
+      .irq                (irq)
+  );
+
+  // BUS-FUNCTIONAL MODELS
+  bs_tb_apb_master apb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pprot  (pprot),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pready (pready),
+      .prdata (prdata),
+      .pslverr(pslverr)
+  );
+
+  bs_tb_flash_model flash (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .sense_req_valid    (sense_req_valid),
+      .sense_req_ready    (sense_req_ready),
+      .sense_req_tid      (sense_req_tid),
+      .sense_req_key      (sense_req_key),
+      .sense_req_page_type(sense_req_page_type),
+      .sense_req_mode     (sense_req_mode),
+      .sense_flush_req    (sense_flush_req),
+      .sense_flush_ack    (sense_flush_ack),
+      .s_sense_tvalid     (s_sense_tvalid),
+      .s_sense_tready     (s_sense_tready),
+      .s_sense_tdata      (s_sense_tdata),
+      .s_sense_tlast      (s_sense_tlast),
+      .s_sense_tid        (s_sense_tid)
+  );
+
+  bs_tb_out_sink sink (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .m_out_tvalid(m_out_tvalid),
+      .m_out_tready(m_out_tready),
+      .m_out_tdata (m_out_tdata),
+      .m_out_tlast (m_out_tlast),
+      .m_out_tid   (m_out_tid),
+      .m_out_tuser (m_out_tuser)
+  );
+
+  bs_tb_dram_slave #(
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W)
+  ) dram (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot (m_axi_awprot),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot (m_axi_arprot),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast)
+  );
+
+  // HARNESS STATE
+  bs_ref_model model;
+  int          tb_errors = 0;
+  string       test_name = "";
+  int          seed = 1;
+  string       pool_path = "build/code/pool.hex";
+  string       matrix_path = "dv/tests/cases/code_matrix.hex";
+  int          pool_size = 0;
+  longint      cycle = 0;
+  longint      watchdog_cycles = DEFAULT_WATCHDOG;
+  bit          apb_lock = 1'b0;
+  bit          auto_pop = 1'b0;  // a firmware process pops completions in the background
+  int unsigned auto_pop_delay_max = 200;
+  int unsigned pops = 0;
+  logic [31:0] last_matrix_status = '0;
+  bit          power_on = 1'b1;
+  bit          finishing = 1'b0;
+
+  function automatic void tb_error(string msg);
+    tb_errors++;
+    $display("%0t ERROR: %s", $time, msg);
+  endfunction
+
+  function automatic void drain_errors();
+    while (model != null && model.messages.size() > 0)
+    tb_error({"model: ", model.messages.pop_front()});
+    while (flash.errors_q.size() > 0) tb_error(flash.errors_q.pop_front());
+    while (sink.errors_q.size() > 0) tb_error(sink.errors_q.pop_front());
+    while (dram.errors_q.size() > 0) tb_error(dram.errors_q.pop_front());
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    drain_errors();
+  end
+
+  // APB SNOOP
+  // Every completed APB write updates the model, whoever issued it.
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && model != null) begin
+      if (pwrite && pslverr === 1'b0) begin
+        model.observe_write(paddr, pwdata, pstrb, cycle);
+        flash.timeout_cycles = model.timeout_cycles();
+      end
+      if (!pwrite && pslverr === 1'b0 && paddr == ADDR_CPL_HEAD) model.observe_head(prdata);
+    end
+  end
+
+  // RESET BEHAVIOUR AT THE PORTS
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1 && !power_on) begin
+      if (pready !== 1'b0) tb_error("pready not low in reset");
+      if (s_sense_tready !== 1'b0) tb_error("s_sense_tready not low in reset");
+      if (m_axi_rready !== 1'b0 || m_axi_bready !== 1'b0)
+        tb_error("m_axi_rready or m_axi_bready not low in reset");
+      if ({sense_req_valid, m_out_tvalid, m_axi_arvalid, m_axi_awvalid, m_axi_wvalid} !== '0)
+        tb_error("a valid output is not low in reset");
+      if (sense_flush_req !== 1'b0) tb_error("sense_flush_req not low in reset");
+      if (irq !== 1'b0) tb_error("irq not low in reset");
+    end
+    if (rst_n !== 1'b1) power_on <= 1'b0;
+  end
+
+  // WATCHDOG
+  initial begin
+    #0;
+    while (cycle < watchdog_cycles) @(posedge clk);
+    tb_error($sformatf(
+             "watchdog expired after %0d cycles, jobs still open:%s",
+             cycle,
+             (model == null) ? "" : model.pending_list()
+             ));
+    finish_test();
+  end
+
+  // RESET
+  task automatic reset_dut(int unsigned cycles);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    if (model != null) model.reset();
+    flash.timeout_cycles = RESET_SENSE_TIMEOUT;
+    repeat ((cycles > 1) ? cycles - 1 : 0) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    $display("%0t reset of %0d cycles released", $time, cycles);
+  endtask
+
+  // APB ACCESS
+  task automatic lock_apb();
+    while (apb_lock) @(posedge clk);
+    apb_lock = 1'b1;
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data, output logic err);
+    lock_apb();
+    apb.write(addr, data, 4'hF, err);
+    apb_lock = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data, output logic err);
+    lock_apb();
+    apb.read(addr, data, err);
+    apb_lock = 1'b0;
+  endtask
+
+  task automatic reg_write_ok(input logic [15:0] addr, input logic [31:0] data);
+    logic err;
+    reg_write(addr, data, err);
+    if (err !== 1'b0)
+      tb_error($sformatf("APB write 0x%04h = 0x%08h ended with pslverr", addr, data));
+  endtask
+
+  task automatic reg_read_ok(input logic [15:0] addr, output logic [31:0] data);
+    logic err;
+    reg_read(addr, data, err);
+    if (err !== 1'b0) tb_error($sformatf("APB read 0x%04h ended with pslverr", addr));
+  endtask
+
+  // MATRIX
+  function automatic int read_matrix_file(string path, ref logic [31:0] entries[$]);
+    int          handle;
+    string       line;
+    logic [31:0] value;
+    entries.delete();
+    handle = $fopen(path, "r");
+    if (handle == 0) return -1;
+    while (!$feof(
+        handle
+    )) begin
+      line = "";
+      if ($fgets(line, handle) == 0) break;
+      for (int i = 0; i + 1 < line.len(); i++) begin
+        if (line[i] == "/" && line[i+1] == "/") begin
+          line = line.substr(0, i - 1);
+          break;
+        end
+      end
+      if ($sscanf(line, "%h", value) == 1) entries.push_back(value);
+    end
+    $fclose(handle);
+    return entries.size();
+  endfunction
+
+  task automatic wait_not_busy();
+    logic [31:0] status;
+    int unsigned polls = 0;
+    do begin
+      reg_read_ok(ADDR_STATUS, status);
+      polls++;
+    end while (status[2] && polls < POLL_LIMIT);
+    if (status[2]) tb_error("STATUS.BUSY does not clear");
+  endtask
+
+  task automatic load_matrix(input string path, input bit expect_valid = 1'b1);
+    logic [31:0] entries[$];
+    logic [31:0] status;
+    int unsigned polls = 0;
+    if (read_matrix_file(path, entries) <= 0) begin
+      tb_error({"cannot read matrix image ", path});
+      return;
+    end
+    wait_not_busy();
+    foreach (entries[e]) reg_write_ok(ADDR_MATRIX + 16'(4 * e), entries[e]);
+    reg_write_ok(ADDR_MATRIX_COMMIT, 32'h1);
+    do begin
+      reg_read_ok(ADDR_MATRIX_STATUS, status);
+      polls++;
+    end while (status[1] && polls < POLL_LIMIT);
+    last_matrix_status = status;
+    if (status[1]) tb_error("MATRIX_STATUS.CHECKING does not clear");
+    else if (expect_valid && !status[0])
+      tb_error($sformatf("matrix %s not valid, MATRIX_STATUS 0x%08h", path, status));
+  endtask
+
+  // JOBS
+  task automatic submit_job(input logic [7:0] tag, input logic [29:0] key,
+                            input logic [1:0] page_type, input logic [1:0] first_step,
+                            input logic [1:0] last_step, input bit learn, output logic err);
+    logic key_err;
+    reg_write(ADDR_JOB_KEY, 32'(key), key_err);
+    if (key_err !== 1'b0) tb_error("JOB_KEY write ended with pslverr");
+    reg_write(ADDR_JOB_SUBMIT, {15'h0, learn, last_step, first_step, 2'b00, page_type, tag}, err);
+  endtask
+
+  task automatic submit_ok(input logic [7:0] tag, input logic [29:0] key,
+                           input logic [1:0] page_type = 2'd0, input logic [1:0] first_step = 2'd0,
+                           input logic [1:0] last_step = 2'd3);
+    logic err;
+    submit_job(tag, key, page_type, first_step, last_step, 1'b0, err);
+    if (err !== 1'b0) tb_error($sformatf("JOB_SUBMIT of tag 0x%02h refused", tag));
+  endtask
+
+  // Pops the oldest completion when there is one. The snoop checks it against the model.
+  task automatic pop_completion(output logic [31:0] entry, output bit got);
+    logic [31:0] status;
+    logic        err;
+    got = 1'b0;
+    entry = '0;
+    lock_apb();
+    apb.read(ADDR_STATUS, status, err);
+    if (err === 1'b0 && status[20:16] != 0) begin
+      apb.read(ADDR_CPL_HEAD, entry, err);
+      if (err !== 1'b0 || entry == '0)
+        tb_error($sformatf("CPL_HEAD reads 0x%08h with CPL_LEVEL %0d", entry, status[20:16]));
+      apb.write(ADDR_CPL_POP, 32'h1, 4'hF, err);
+      if (err !== 1'b0) tb_error("CPL_POP refused with a completion queued");
+      got = 1'b1;
+      pops++;
+    end
+    apb_lock = 1'b0;
+  endtask
+
+  task automatic pop_all();
+    logic [31:0] entry;
+    bit          got;
+    do pop_completion(entry, got); while (got);
+  endtask
+
+  initial begin
+    #0;
+    forever begin
+      @(posedge clk);
+      if (auto_pop && rst_n === 1'b1) begin
+        repeat ($urandom_range(auto_pop_delay_max)) @(posedge clk);
+        if (auto_pop && rst_n === 1'b1) pop_all();
+      end
+    end
+  end
+
+  // Waits until every job has sent its packet and the block is idle.
+  task automatic wait_idle(input longint max_cycles = 2_000_000);
+    longint      start = cycle;
+    logic [31:0] status;
+    while (model.outstanding() > 0 && cycle - start < max_cycles) @(posedge clk);
+    if (model.outstanding() > 0) begin
+      tb_error($sformatf("jobs not finished after %0d cycles:%s", max_cycles, model.pending_list()
+               ));
+      return;
+    end
+    while (!flash.quiet() && cycle - start < max_cycles) @(posedge clk);
+    if (!flash.quiet()) tb_error("the flash model still has packets to send");
+    do begin
+      if (auto_pop) pop_all();
+      reg_read_ok(ADDR_STATUS, status);
+      if (status[2] || auto_pop && status[20:16] != 0) repeat (20) @(posedge clk);
+    end while ((status[2] || auto_pop && status[20:16] != 0) && cycle - start < max_cycles);
+    if (status[2])
+      tb_error($sformatf("STATUS.BUSY still set when every job has finished (0x%08h)", status));
+  endtask
+
+  // Compares every statistic but STALL_CYCLES with the model. Call it while idle.
+  task automatic check_stats();
+    logic [31:0] value;
+    logic [31:0] status;
+    stat_e       name;
+    for (int n = 0; n < NUM_STATS; n++) begin
+      reg_read_ok(ADDR_STAT + 16'(4 * n), value);
+      name = stat_e'(n);
+      if (n != STAT_STALL_CYCLES && value != 32'(model.stat[n]))
+        tb_error($sformatf(
+                 "STAT %0d (%s) is %0d, expected %0d", n, name.name(), value, model.stat[n]));
+    end
+    reg_read_ok(ADDR_STATUS, status);
+    if (status[20:16] != model.cpl_expected.size())
+      tb_error($sformatf("CPL_LEVEL is %0d, expected %0d", status[20:16], model.cpl_expected.size()
+               ));
+    reg_read_ok(ADDR_IRQ_STATUS, value);
+    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error || value[3])
+      tb_error($sformatf(
+               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d",
+               value,
+               model.cpl_expected.size() != 0,
+               model.sense_error
+               ));
+  endtask
+
+  task automatic require_pool(int unsigned count = 1);
+    if (pool_size < int'(count))
+      tb_error($sformatf(
+               "codeword pool %s holds %0d words, the test needs %0d", pool_path, pool_size, count
+               ));
+  endtask
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // END OF TEST
+  task automatic finish_test();
+    if (finishing) return;
+    finishing = 1'b1;
+    drain_errors();
+    if (model.outstanding() != 0)
+      tb_error($sformatf("%0d jobs never completed:%s", model.outstanding(), model.pending_list()));
+    tb_errors += apb.errors;
+    $display(
+        "%0t test %s seed %0d: %0d jobs, %0d packets, %0d sense requests, %0d timed out (%0d by the guard), %0d packets to drop, %0d errors",
+        $time, test_name, seed, model.jobs.size(), sink.packets, flash.requests, flash.late_reads,
+        flash.forced_late, flash.drops_sent, tb_errors);
+    if (tb_errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("test %s failed with %0d errors", test_name, tb_errors);
+    end
+    $finish;
+  endtask
+
+  // TEST PROCESSES
+  // Every test runs in a process of its own, so that no simulator has to build one routine that
+  // holds every test.
+  bit known_tests[string];
+  bit test_started;
+  bit test_handled;
+
+  `define BS_TEST(NAME, TASK) \
+  initial begin \
+    known_tests[NAME] = 1'b1; \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      TASK(); \
+      test_handled = 1'b1; \
+    end \
+  end
+
+  `include "tests_regs.svh"
+  `include "tests_flow.svh"
+
+  // TEST DISPATCH
+  initial begin
+    void'($value$plusargs("TEST=%s", test_name));
+    if (!$value$plusargs("SEED=%d", seed)) void'($value$plusargs("verilator+seed+%d", seed));
+    void'($value$plusargs("POOL=%s", pool_path));
+    void'($value$plusargs("MATRIX=%s", matrix_path));
+    void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    process::self().srandom(seed);
+    void'($urandom(seed));
+    model = new();
+    flash.model = model;
+    sink.model = model;
+    pool_size = flash.load_pool(pool_path);
+    if (pool_size < 0) pool_size = 0;
+    $display("test %s seed %0d pool %s (%0d words)", test_name, seed, pool_path, pool_size);
+
+    regs_model = new();
+    reset_dut(8);
+    if (known_tests.exists(test_name)) begin
+      test_started = 1'b1;
+      wait (test_handled);
+    end else begin
+      tb_error($sformatf("unknown test '%s'", test_name));
+    end
+    wait_cycles(20);
+    finish_test();
+  end
+
+endmodule
