@@ -236,9 +236,8 @@ module bs_job_scheduler (
   // DECODER DISPATCH
   // Slots enter the ready queue in the order their reads end and leave it at the decoder's pace.
   bs_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (NUM_SLOTS),
-      .USE_RAM(1'b0)
+      .WIDTH(SLOT_W),
+      .DEPTH(NUM_SLOTS)
   ) u_ready_order (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -282,9 +281,8 @@ module bs_job_scheduler (
   // COMPLETION PUSH
   // Entries are pushed in the order the packets were sent, so firmware can pair them by order.
   bs_fifo #(
-      .WIDTH  (SLOT_W),
-      .DEPTH  (NUM_SLOTS),
-      .USE_RAM(1'b0)
+      .WIDTH(SLOT_W),
+      .DEPTH(NUM_SLOTS)
   ) u_cpl_order (
       .clk      (clk),
       .rst_n    (rst_n),

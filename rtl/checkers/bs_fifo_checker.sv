@@ -47,13 +47,9 @@ module bs_fifo_checker #(
   assert property (full == (32'(level) == DEPTH))
   else $error("FIFO full flag disagrees with level %0d", level);
 
-  empty_when_no_entry :
-  assert property ((level == '0) |-> empty)
-  else $error("FIFO shows a head with no entry");
-
-  head_arrives :
-  assert property ((level != '0) && empty |-> ##[1:4] !empty)
-  else $error("FIFO entry never reached the head");
+  empty_matches_level :
+  assert property (empty == (level == '0))
+  else $error("FIFO empty flag disagrees with level %0d", level);
 
   // DATA ORDER
   // A shadow queue of the same depth predicts every head that is popped.
