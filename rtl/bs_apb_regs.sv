@@ -45,6 +45,25 @@ module bs_apb_regs (
   localparam logic [9:0] PAGE_STAT = 10'h004;  // paddr[15:6] of 0x100 to 0x13C
   localparam logic [3:0] PAGE_MATRIX = 4'h1;  // paddr[15:12] of 0x1000 to 0x19FC
 
+  // WRITE TARGETS
+  localparam int unsigned WRITE_IRQ_STATUS = 0;
+  localparam int unsigned WRITE_IRQ_ENABLE = 1;
+  localparam int unsigned WRITE_DEC_CFG = 2;
+  localparam int unsigned WRITE_ITER_LIMITS = 3;
+  localparam int unsigned WRITE_ERASED_THRESHOLD = 4;
+  localparam int unsigned WRITE_SENSE_TIMEOUT = 5;
+  localparam int unsigned WRITE_LEARN_CFG = 6;
+  localparam int unsigned WRITE_DEFECT_BASE_LO = 7;
+  localparam int unsigned WRITE_DEFECT_BASE_HI = 8;
+  localparam int unsigned WRITE_DEFECT_SIZE = 9;
+  localparam int unsigned WRITE_JOB_KEY = 10;
+  localparam int unsigned WRITE_JOB_SUBMIT = 11;
+  localparam int unsigned WRITE_CPL_POP = 12;
+  localparam int unsigned WRITE_MATRIX_COMMIT = 13;
+  localparam int unsigned WRITE_STAT_CLEAR = 14;
+  localparam int unsigned WRITE_LLR_TABLE = 15;
+  localparam int unsigned NUM_WRITES = 16;
+
   localparam logic [31:0] ID_VALUE = 32'h42534C44;
   localparam logic [31:0] VERSION_VALUE = 32'h00010000;
 
@@ -132,7 +151,6 @@ module bs_apb_regs (
   logic window_en_q;
   logic window_we_q;
   logic [EDGE_W-1:0] window_addr_q;
-  matrix_entry_t window_wdata_q;
   logic check_start;
   logic checking;
   logic check_read_en;
@@ -174,26 +192,35 @@ module bs_apb_regs (
   logic iter_limits_zero;
   logic sense_timeout_zero;
   logic submit_refused;
-  logic submit_ok;
-  logic cpl_pop_ok;
-  logic commit_ok;
-  logic stat_clear;
-  logic stat_clear_q;
   logic window_read;
   logic window_write;
+
+  // REGISTERED WRITE
+  logic [NUM_WRITES-1:0] write_select;
+  logic [NUM_WRITES-1:0] write_q;  // one-hot, in the cycle after the decode
+  logic [31:0] wdata_q;
+  logic [3:0] wstrb_q;
+  logic [31:0] write_mask;
+  logic [1:0] llr_page_q;
+  logic [1:0] llr_mode_q;
 
   function automatic logic [31:0] merge(logic [31:0] current, logic [31:0] written,
                                         logic [31:0] mask);
     return (current & ~mask) | (written & mask);
   endfunction
 
+  function automatic logic [31:0] byte_mask(logic [3:0] strobe);
+    return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
+  endfunction
+
   // ACCESS DECODE
-  // Every access is decoded in the first cycle that PSEL is seen in the idle state, which is the
-  // setup phase, or the access phase of a transfer that was started while in reset.
+  // Every access is judged in the first cycle that PSEL is seen in the idle state, which is the
+  // setup phase, or the access phase of a transfer that was started while in reset. Its response
+  // and any write are registered there, and the write takes effect at the end of the transfer.
   assign decode = psel && (apb_state_q == APB_IDLE);
   assign busy = !job_empty || job.slots_busy;
   assign full_strobe = (pstrb == 4'b1111);
-  assign strobe_mask = {{8{pstrb[3]}}, {8{pstrb[2]}}, {8{pstrb[1]}}, {8{pstrb[0]}}};
+  assign strobe_mask = byte_mask(pstrb);
 
   assign llr_page = paddr[5:4];
   assign llr_mode = paddr[3:2];
@@ -248,7 +275,7 @@ module bs_apb_regs (
   end
 
   // WRITE CHECKS
-  // Each register merges a write into its own value, so no write data passes the read mux.
+  // The zero checks look at the value the write would leave in the register.
   always_comb begin
     for (int unsigned step = 0; step < 4; step++) begin
       iter_limit_write[step] = pstrb[step] ? pwdata[8*step+:ITER_W] : iter_limit_q[step];
@@ -288,12 +315,54 @@ module bs_apb_regs (
   end
 
   assign write_ok = decode && pwrite && !refused;
-  assign submit_ok = write_ok && (paddr == ADDR_JOB_SUBMIT);
-  assign cpl_pop_ok = write_ok && (paddr == ADDR_CPL_POP);
-  assign commit_ok = write_ok && (paddr == ADDR_MATRIX_COMMIT);
-  assign stat_clear = write_ok && (paddr == ADDR_STAT_CLEAR);
   assign window_write = write_ok && is_matrix;
   assign window_read = decode && !pwrite && !refused && is_matrix;
+
+  always_comb begin
+    write_select = '0;
+    write_select[WRITE_LLR_TABLE] = is_llr_table;
+    case (paddr)
+      ADDR_IRQ_STATUS: write_select[WRITE_IRQ_STATUS] = 1'b1;
+      ADDR_IRQ_ENABLE: write_select[WRITE_IRQ_ENABLE] = 1'b1;
+      ADDR_DEC_CFG: write_select[WRITE_DEC_CFG] = 1'b1;
+      ADDR_ITER_LIMITS: write_select[WRITE_ITER_LIMITS] = 1'b1;
+      ADDR_ERASED_THRESHOLD: write_select[WRITE_ERASED_THRESHOLD] = 1'b1;
+      ADDR_SENSE_TIMEOUT: write_select[WRITE_SENSE_TIMEOUT] = 1'b1;
+      ADDR_LEARN_CFG: write_select[WRITE_LEARN_CFG] = 1'b1;
+      ADDR_DEFECT_BASE_LO: write_select[WRITE_DEFECT_BASE_LO] = 1'b1;
+      ADDR_DEFECT_BASE_HI: write_select[WRITE_DEFECT_BASE_HI] = 1'b1;
+      ADDR_DEFECT_SIZE: write_select[WRITE_DEFECT_SIZE] = 1'b1;
+      ADDR_JOB_KEY: write_select[WRITE_JOB_KEY] = 1'b1;
+      ADDR_JOB_SUBMIT: write_select[WRITE_JOB_SUBMIT] = 1'b1;
+      ADDR_CPL_POP: write_select[WRITE_CPL_POP] = 1'b1;
+      ADDR_MATRIX_COMMIT: write_select[WRITE_MATRIX_COMMIT] = 1'b1;
+      ADDR_STAT_CLEAR: write_select[WRITE_STAT_CLEAR] = 1'b1;
+      default: ;
+    endcase
+  end
+
+  // WRITE REGISTERS
+  // The cycle between judging and applying a write cannot make it wrong. Without an APB write the
+  // queues, busy, checking and VALID only move away from a refusal.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_q <= '0;
+    end else begin
+      write_q <= write_ok ? write_select : '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (decode) begin
+      wdata_q       <= pwdata;
+      wstrb_q       <= pstrb;
+      llr_page_q    <= llr_page;
+      llr_mode_q    <= llr_mode;
+      window_addr_q <= EDGE_W'(matrix_index);
+    end
+  end
+
+  assign write_mask = byte_mask(wstrb_q);
 
   // READ DATA
   always_comb begin
@@ -401,38 +470,43 @@ module bs_apb_regs (
       defect_base_hi_q   <= '0;
       defect_size_q      <= DEFECT_SIZE_RESET;
       job_key_q          <= '0;
-    end else if (write_ok) begin
-      case (paddr)
-        ADDR_IRQ_ENABLE: begin
-          if (pstrb[0]) irq_enable_q <= pwdata[NUM_IRQS-1:0];
+    end else begin
+      if (write_q[WRITE_IRQ_ENABLE] && wstrb_q[0]) begin
+        irq_enable_q <= wdata_q[NUM_IRQS-1:0];
+      end
+      if (write_q[WRITE_DEC_CFG]) begin
+        if (wstrb_q[0]) offset_q <= wdata_q[OFFSET_W-1:0];
+        if (wstrb_q[1]) early_term_q <= wdata_q[8];
+      end
+      if (write_q[WRITE_ITER_LIMITS]) begin
+        for (int unsigned step = 0; step < 4; step++) begin
+          if (wstrb_q[step]) iter_limit_q[step] <= wdata_q[8*step+:ITER_W];
         end
-        ADDR_DEC_CFG: begin
-          if (pstrb[0]) offset_q <= pwdata[OFFSET_W-1:0];
-          if (pstrb[1]) early_term_q <= pwdata[8];
-        end
-        ADDR_ITER_LIMITS: iter_limit_q <= iter_limit_write;
-        ADDR_ERASED_THRESHOLD: begin
-          erased_threshold_q <= ZERO_COUNT_W'(merge(erased_threshold_image, pwdata, strobe_mask));
-        end
-        ADDR_SENSE_TIMEOUT: sense_timeout_q <= sense_timeout_write;
-        ADDR_LEARN_CFG: begin
-          if (pstrb[0]) reliability_q <= pwdata[3:0];
-          if (pstrb[1]) promote_q <= pwdata[11:8];
-          if (pstrb[2]) age_limit_q <= pwdata[19:16];
-        end
-        ADDR_DEFECT_BASE_LO: begin
-          defect_base_lo_q <=
-              DEFECT_BASE_LO_W'(merge(defect_base_lo_image, pwdata, strobe_mask) >> 9);
-        end
-        ADDR_DEFECT_BASE_HI: begin
-          if (pstrb[0]) defect_base_hi_q <= pwdata[DEFECT_BASE_HI_W-1:0];
-        end
-        ADDR_DEFECT_SIZE: begin
-          if (pstrb[0]) defect_size_q <= pwdata[DEFECT_SIZE_W-1:0];
-        end
-        ADDR_JOB_KEY: job_key_q <= KEY_W'(merge(job_key_image, pwdata, strobe_mask));
-        default: ;
-      endcase
+      end
+      if (write_q[WRITE_ERASED_THRESHOLD]) begin
+        erased_threshold_q <= ZERO_COUNT_W'(merge(erased_threshold_image, wdata_q, write_mask));
+      end
+      if (write_q[WRITE_SENSE_TIMEOUT]) begin
+        sense_timeout_q <= TIMEOUT_W'(merge(sense_timeout_image, wdata_q, write_mask));
+      end
+      if (write_q[WRITE_LEARN_CFG]) begin
+        if (wstrb_q[0]) reliability_q <= wdata_q[3:0];
+        if (wstrb_q[1]) promote_q <= wdata_q[11:8];
+        if (wstrb_q[2]) age_limit_q <= wdata_q[19:16];
+      end
+      if (write_q[WRITE_DEFECT_BASE_LO]) begin
+        defect_base_lo_q <=
+            DEFECT_BASE_LO_W'(merge(defect_base_lo_image, wdata_q, write_mask) >> 9);
+      end
+      if (write_q[WRITE_DEFECT_BASE_HI] && wstrb_q[0]) begin
+        defect_base_hi_q <= wdata_q[DEFECT_BASE_HI_W-1:0];
+      end
+      if (write_q[WRITE_DEFECT_SIZE] && wstrb_q[0]) begin
+        defect_size_q <= wdata_q[DEFECT_SIZE_W-1:0];
+      end
+      if (write_q[WRITE_JOB_KEY]) begin
+        job_key_q <= KEY_W'(merge(job_key_image, wdata_q, write_mask));
+      end
     end
   end
 
@@ -443,35 +517,34 @@ module bs_apb_regs (
         llr_hard_q[page]  <= LLR_HARD_RESET[LLR_HARD_W-1:0];
         llr_soft2_q[page] <= LLR_SOFT2_RESET[LLR_SOFT2_W-1:0];
         llr_soft3_q[page] <= LLR_SOFT3_RESET;
-      end else if (write_ok && is_llr_table && (llr_page == 2'(page))) begin
-        case (llr_mode)
+      end else if (write_q[WRITE_LLR_TABLE] && (llr_page_q == 2'(page))) begin
+        case (llr_mode_q)
           READ_HARD: begin
-            llr_hard_q[page] <= LLR_HARD_W'(merge(32'(llr_hard_q[page]), pwdata, strobe_mask));
+            llr_hard_q[page] <= LLR_HARD_W'(merge(32'(llr_hard_q[page]), wdata_q, write_mask));
           end
           READ_SOFT2: begin
-            llr_soft2_q[page] <= LLR_SOFT2_W'(merge(32'(llr_soft2_q[page]), pwdata, strobe_mask));
+            llr_soft2_q[page] <= LLR_SOFT2_W'(merge(32'(llr_soft2_q[page]), wdata_q, write_mask));
           end
-          default: llr_soft3_q[page] <= merge(llr_soft3_q[page], pwdata, strobe_mask);
+          default: llr_soft3_q[page] <= merge(llr_soft3_q[page], wdata_q, write_mask);
         endcase
       end
     end
   end
 
   // JOB QUEUE
-  assign job_push = submit_ok;
+  assign job_push = write_q[WRITE_JOB_SUBMIT];
   assign job_push_data = '{
           key: job_key_q,
-          tag: pwdata[7:0],
-          page_type: page_type_e'(pwdata[9:8]),
-          first_step: step_e'(pwdata[13:12]),
-          last_step: step_e'(pwdata[15:14]),
-          learn: pwdata[16]
+          tag: wdata_q[7:0],
+          page_type: page_type_e'(wdata_q[9:8]),
+          first_step: step_e'(wdata_q[13:12]),
+          last_step: step_e'(wdata_q[15:14]),
+          learn: wdata_q[16]
       };
 
   bs_fifo #(
-      .WIDTH  ($bits(job_t)),
-      .DEPTH  (JOB_QUEUE_DEPTH),
-      .USE_RAM(1'b0)
+      .WIDTH($bits(job_t)),
+      .DEPTH(JOB_QUEUE_DEPTH)
   ) u_job_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -487,13 +560,12 @@ module bs_apb_regs (
   assign job.job_valid = !job_empty;
 
   // COMPLETION QUEUE
-  assign cpl_pop = cpl_pop_ok;
+  assign cpl_pop = write_q[WRITE_CPL_POP];
   assign job.cpl_ready = !cpl_full;
 
   bs_fifo #(
-      .WIDTH  ($bits(cpl_t)),
-      .DEPTH  (CPL_QUEUE_DEPTH),
-      .USE_RAM(1'b0)
+      .WIDTH($bits(cpl_t)),
+      .DEPTH(CPL_QUEUE_DEPTH)
   ) u_cpl_queue (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -508,7 +580,8 @@ module bs_apb_regs (
 
   // MATRIX WINDOW
   // The RAM request is registered, so the window shares the port with the check without a
-  // combinational path from the APB inputs.
+  // combinational path from the APB inputs. It leaves in the decode cycle, ahead of the other
+  // writes, to keep a window read at three wait states.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_en_q <= 1'b0;
@@ -519,14 +592,7 @@ module bs_apb_regs (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (window_read || window_write) begin
-      window_addr_q  <= EDGE_W'(matrix_index);
-      window_wdata_q <= pwdata[MATRIX_ENTRY_W-1:0];
-    end
-  end
-
-  assign check_start = commit_ok;
+  assign check_start = write_q[WRITE_MATRIX_COMMIT];
 
   bs_regs_matrix_check u_matrix_check (
       .clk        (clk),
@@ -547,7 +613,7 @@ module bs_apb_regs (
   assign matrix.en    = rst_n && (window_en_q || check_read_en);
   assign matrix.we    = window_en_q && window_we_q;
   assign matrix.addr  = window_en_q ? window_addr_q : check_read_addr;
-  assign matrix.wdata = window_wdata_q;
+  assign matrix.wdata = matrix_entry_t'(wdata_q[MATRIX_ENTRY_W-1:0]);
 
   // MATRIX STATUS
   always_ff @(posedge clk) begin
@@ -570,8 +636,7 @@ module bs_apb_regs (
   assign irq_set[IRQ_SENSE_ERROR] = stat_event[STAT_TRUNCATED] || stat_event[STAT_OVERRUN] ||
       stat_event[STAT_TIMEOUT] || stat_event[STAT_TID_DROPS];
   assign irq_set[IRQ_DEFECT_ERROR] = stat_event[STAT_DEFECT_BAD] || stat_event[STAT_LEARN_ERRORS];
-  assign irq_clear = (write_ok && (paddr == ADDR_IRQ_STATUS) && pstrb[0]) ?
-      pwdata[NUM_IRQS-1:1] : '0;
+  assign irq_clear = (write_q[WRITE_IRQ_STATUS] && wstrb_q[0]) ? wdata_q[NUM_IRQS-1:1] : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -585,19 +650,10 @@ module bs_apb_regs (
   assign irq = rst_n && ((irq_status & irq_enable_q) != '0);
 
   // STATISTICS
-  // STAT_CLEAR is registered to keep its fan-out to 512 flops off the decode path. The clear then
-  // lands at the end of the transfer and wins over an event in that cycle.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stat_clear_q <= 1'b0;
-    end else begin
-      stat_clear_q <= stat_clear;
-    end
-  end
-
+  // The clear lands at the end of the transfer and wins over an event in that cycle.
   for (genvar index = 0; index < NUM_STATS; index++) begin : g_stat
     always_ff @(posedge clk) begin
-      if (!rst_n || stat_clear_q) begin
+      if (!rst_n || write_q[WRITE_STAT_CLEAR]) begin
         stat_q[index] <= '0;
       end else if (stat_event[index] && (stat_q[index] != '1)) begin
         stat_q[index] <= stat_q[index] + 1'b1;

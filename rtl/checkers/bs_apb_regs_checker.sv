@@ -23,7 +23,10 @@ module bs_apb_regs_checker
 
     input logic       irq,
     input logic [3:0] irq_status,
-    input logic [3:0] irq_enable
+    input logic [3:0] irq_enable,
+
+    input logic write_pending,
+    input logic write_one_hot
 );
 
   localparam int unsigned MAX_WAIT_STATES = 3;
@@ -57,6 +60,15 @@ module bs_apb_regs_checker
   wait_states_bounded :
   assert property (psel && penable |-> ##[0:MAX_WAIT_STATES] pready)
   else $error("APB access waited more than %0d cycles", MAX_WAIT_STATES);
+
+  // REGISTERED WRITES
+  write_one_target :
+  assert property (write_one_hot)
+  else $error("registered write selects more than one target");
+
+  write_in_response :
+  assert property (write_pending |-> pready && pwrite && !pslverr)
+  else $error("registered write outside the response of an accepted write");
 
   // JOB QUEUE HEAD
   job_head_held :
