@@ -236,6 +236,9 @@ def main():
     parser.add_argument("--test", help="test that should catch the mutants, if shares.txt has none")
     parser.add_argument("--seed", help="random source text, the unit name by default")
     parser.add_argument("--list-only", action="store_true", help="print the candidates and stop")
+    parser.add_argument("--count", type=int,
+                        help="rows to add for a unit that already has rows, such as a replacement "
+                             "for a row whose line is gone")
     args = parser.parse_args()
 
     shares = read_shares(args.shares)
@@ -257,21 +260,30 @@ def main():
         sys.exit(f"draw: give --test, as {args.shares} names no test for {args.unit}")
 
     rows = read_table(args.table)
-    if any(row["unit"] == args.unit for row in rows):
-        sys.exit(f"draw: {args.unit} already has rows in {args.table}; rows are never redrawn")
+    drawn_before = any(row["unit"] == args.unit for row in rows)
+    if drawn_before and args.count is None:
+        sys.exit(f"draw: {args.unit} already has rows in {args.table}; rows are never redrawn, "
+                 "give --count to add rows")
+    if args.count is not None and args.count < 1:
+        sys.exit("draw: --count must be at least 1")
+    count = args.count if args.count is not None else share["count"]
 
     # DRAW
-    # Half of the share comes from control lines, the rest from the others, and either class
-    # makes up for a shortfall of the other.
+    # Half of the draw comes from control lines, the rest from the others, and either class
+    # makes up for a shortfall of the other. The order is that of a first draw, so lines already
+    # in the table are skipped rather than shuffled away.
     seed = args.seed or args.unit
-    control = shuffled([item for item in found if item["control"]], seed)
-    data = shuffled([item for item in found if not item["control"]], seed)
-    control_count = min(len(control), share["count"] // 2 + share["count"] % 2)
-    data_count = min(len(data), share["count"] - control_count)
-    control_count = min(len(control), share["count"] - data_count)
+    taken = {(row["file"], row["old"]) for row in rows}
+    control = [item for item in shuffled([item for item in found if item["control"]], seed)
+               if (item["file"], item["old"]) not in taken]
+    data = [item for item in shuffled([item for item in found if not item["control"]], seed)
+            if (item["file"], item["old"]) not in taken]
+    control_count = min(len(control), count // 2 + count % 2)
+    data_count = min(len(data), count - control_count)
+    control_count = min(len(control), count - data_count)
     drawn = control[:control_count] + data[:data_count]
-    if len(drawn) < share["count"]:
-        print(f"draw: only {len(drawn)} candidate lines for {share['count']} mutants", file=sys.stderr)
+    if len(drawn) < count:
+        print(f"draw: only {len(drawn)} candidate lines for {count} mutants", file=sys.stderr)
 
     # TABLE
     next_number = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)

@@ -14,6 +14,11 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "result"]
 PASSED_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAILED_LINE = re.compile(r"^\s*TEST FAILED", re.MULTILINE)
 
+# Results that a run keeps: a survivor's killing test, an equivalence proof and a line that is gone.
+KILLED_BY = "killed by "
+EQUIVALENT = "equivalent"
+LINE_GONE = "line gone"
+
 
 def read_table(path):
     lines = Path(path).read_text().splitlines()
@@ -74,6 +79,13 @@ def run(command, cwd, log, timeout):
     return code, text
 
 
+def killing_tests(row):
+    """Tests named in a result such as "killed by dec_soft3_s2 (moved to line 40)"."""
+    if not row["result"].startswith(KILLED_BY):
+        return []
+    return row["result"][len(KILLED_BY):].split(" (", 1)[0].split(",")
+
+
 def passed(code, text):
     return code == 0 and PASSED_LINE.search(text) and not FAILED_LINE.search(text)
 
@@ -95,7 +107,27 @@ def prepare(root, work):
             (work / "build" / entry.name).symlink_to(entry)
 
 
-def apply_mutant(work, row):
+def drawn_rank(row, table):
+    """Rank of the row's line among the lines of its file holding the same text when the row was
+    drawn, read from the commit that added the row, or None without that history."""
+    key = "\t".join([row["id"], row["unit"], row["file"], row["line"]])
+    try:
+        commits = subprocess.run(["git", "log", "--reverse", "--format=%H", "-S", key, "--", table],
+                                 capture_output=True, text=True, check=True).stdout.split()
+        if not commits:
+            return None
+        text = subprocess.run(["git", "show", f"{commits[0]}:{row['file']}"], capture_output=True,
+                              text=True, check=True).stdout
+    except (OSError, subprocess.CalledProcessError):
+        return None
+    lines = text.splitlines()
+    number = int(row["line"])
+    if not (0 < number <= len(lines) and row["old"] in lines[number - 1]):
+        return None
+    return sum(row["old"] in line for line in lines[:number - 1])
+
+
+def apply_mutant(work, row, table="dv/mutants/table.tsv"):
     """Changes the one line; returns a note, or raises LookupError when the line is gone."""
     path = work / row["file"]
     if not row["file"].startswith("rtl/") or not path.is_file():
@@ -104,7 +136,12 @@ def apply_mutant(work, row):
     number = int(row["line"])
     note = ""
     if not (0 < number <= len(lines) and row["old"] in lines[number - 1]):
+        # A line that moved is found by its text. Where the text occurs more than once, the
+        # occurrence is the one of the same rank as when the row was drawn.
         matches = [index + 1 for index, line in enumerate(lines) if row["old"] in line]
+        if len(matches) > 1:
+            rank = drawn_rank(row, table)
+            matches = [matches[rank]] if rank is not None and rank < len(matches) else []
         if len(matches) != 1:
             raise LookupError(f"line {number} no longer holds the old text")
         note = f"moved to line {matches[0]}"
@@ -120,6 +157,7 @@ class Flow:
         self.tests = tests
         self.root = Path.cwd()
         self.build = Path(args.build).resolve()
+        self.healthy = {}
 
     def simulate(self, work, test, log):
         cache = work / "cache"
@@ -140,15 +178,38 @@ class Flow:
         return result == "survived"
 
     def mutant(self, row):
+        # A row whose line is gone has left the table for good, even if its text turns up again.
+        if row["result"].startswith(LINE_GONE):
+            return row, row["result"]
         if row["test"] not in self.tests:
             return row, f"no-test ({row['test']})"
         work = self.build / row["id"]
         prepare(self.root, work)
         try:
-            note = apply_mutant(work, row)
+            note = apply_mutant(work, row, self.args.table)
         except LookupError as error:
             return row, f"line-gone ({error})"
         result = self.simulate(work, self.tests[row["test"]], work / "test.log")
+
+        # A survivor is run again against the tests written to kill it.
+        if result == "survived":
+            for name in killing_tests(row):
+                if name not in self.tests:
+                    result = f"no-test ({name})"
+                    break
+                if not self.healthy.get(name, False):
+                    result = f"baseline-fail ({name})"
+                    break
+                if self.simulate(work, self.tests[name], work / f"{name}.log") == "killed":
+                    result = KILLED_BY + name
+                    break
+
+        # An equivalent mutant must survive every test, or its proof is wrong.
+        if row["result"].startswith(EQUIVALENT):
+            if result == "survived":
+                return row, row["result"]
+            print(f"{row['id']} was proved equivalent but its test kills it, check the proof",
+                  file=sys.stderr)
         return row, f"{result} ({note})" if note else result
 
 
@@ -177,18 +238,23 @@ def main():
 
     # BASELINE
     # A test that fails on the unchanged design kills every mutant, so such rows are not run.
-    names = sorted({row["test"] for row in chosen if row["test"] in tests})
+    active = [row for row in chosen if not row["result"].startswith(LINE_GONE)]
+    names = sorted({name for row in active for name in [row["test"]] + killing_tests(row)
+                    if name in tests})
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        healthy = dict(zip(names, pool.map(flow.baseline, names)))
-    for name, good in healthy.items():
+        flow.healthy = dict(zip(names, pool.map(flow.baseline, names)))
+    for name, good in flow.healthy.items():
         if not good:
-            print(f"baseline of {name} fails, its mutants are not run")
+            print(f"baseline of {name} fails, no mutant is judged by it")
 
     # MUTANTS
-    runnable = [row for row in chosen if healthy.get(row["test"], True)]
-    for row in chosen:
+    runnable = [row for row in active if flow.healthy.get(row["test"], True)]
+    for row in active:
         if row not in runnable:
             row["result"] = "baseline-fail"
+    for row in chosen:
+        if row not in active:
+            print(f"{row['id']}\t{row['unit']}\t{row['file']}:{row['line']}\t{row['result']}")
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, result in pool.map(flow.mutant, runnable):
             row["result"] = result
@@ -198,10 +264,14 @@ def main():
     # SUMMARY
     counts = {}
     for row in chosen:
-        kind = row["result"].split(" ", 1)[0]
+        kind = row["result"].split(" (", 1)[0]
+        if kind.startswith(KILLED_BY):
+            kind = "killed by a new test"
         counts[kind] = counts.get(kind, 0) + 1
     print(", ".join(f"{count} {kind}" for kind, count in sorted(counts.items())))
-    return 0 if set(counts) <= {"killed", "survived"} else 1
+    # A survivor fails the run until it gets a test that kills it or a proof of equivalence.
+    good = {"killed", "killed by a new test", LINE_GONE}
+    return 0 if all(kind in good or kind.startswith(EQUIVALENT) for kind in counts) else 1
 
 
 if __name__ == "__main__":

@@ -886,6 +886,8 @@ module tb_decoder;
     if (frames == 0) fail("no FER frames read");
   endtask
 
+  `include "tests_mutants.svh"
+
   // MAIN
 
   task automatic finish();
@@ -902,6 +904,7 @@ module tb_decoder;
   endtask
 
   initial begin : main
+    bit          handled;
     string       matrix_path;
     string       pool_path;
     int          words;
@@ -991,7 +994,10 @@ module tb_decoder;
       "throughput": test_throughput();
       "statistics": test_statistics();
       "fer":        test_fer();
-      default:      fail({"unknown test ", test_name});
+      default: begin
+        run_mutant_test(test_name, handled);
+        if (!handled) fail({"unknown test ", test_name});
+      end
     endcase
 
     check_statistics();
