@@ -136,14 +136,14 @@ Reset
 
 After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry or output packet. Firmware must reload and commit the matrix before it submits jobs.
 
-The first cycle after reset the block raises ``sense_flush_req``. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must then lower ``sense_flush_ack``. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
+The first cycle after reset the block raises ``sense_flush_req``. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic, and so does the rest of a packet that was cut by the reset). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must then lower ``sense_flush_ack``. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
 
 The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
 
 APB registers
 -------------
 
-APB4 with 32-bit data. Registers are 32-bit and word aligned. ``pready`` may be held low for wait states (matrix window reads take up to three), and firmware must not rely on their number. ``pprot`` is ignored.
+APB4 with 32-bit data. Registers are 32-bit and word aligned. Register accesses complete without wait states. Matrix window reads hold ``pready`` low for three cycles, and firmware must not rely on that number. ``pprot`` is ignored.
 
 A transfer ends with ``pslverr`` set, and then changes nothing, in these cases:
 
@@ -154,7 +154,7 @@ A transfer ends with ``pslverr`` set, and then changes nothing, in these cases:
 - an access of the matrix window, or a ``MATRIX_COMMIT``, while the block is busy or a matrix check is running
 - the further cases given with ``ITER_LIMITS``, ``SENSE_TIMEOUT``, ``JOB_SUBMIT`` and ``CPL_POP``
 
-A read that ends with ``pslverr`` returns zero. Reads never have side effects. On writes to registers that are not command registers, a byte whose strobe is low keeps its value. Reserved fields read as zero and ignore writes.
+A read that ends with ``pslverr`` returns zero. Reads never have side effects, and reads of command registers return zero without ``pslverr``. An address that is not word aligned is not mapped. On writes to registers that are not command registers, a byte whose strobe is low keeps its value. Reserved fields read as zero and ignore writes.
 
 The block is busy while the job queue holds a job or any slot holds a job. Registers marked locked can be written only while the block is not busy, which keeps the configuration of every job constant from submit to completion.
 
@@ -285,12 +285,14 @@ The block is busy while the job queue holds a job or any slot holds a job. Regis
 
 ``ITER_LIMITS`` refuses a write that would leave any field at zero, and ``SENSE_TIMEOUT`` a write that would leave it at zero. The ``LLR_TABLE`` reset values are 0x000000C4 for hard tables, 0x0000EA26 for 2-bit tables and 0xFDB91357 for 3-bit tables, identical for every page type. Entries are 4-bit two's complement values from -7 to 7. The offsets 0x08C, 0x09C, 0x0AC and 0x0BC are not mapped.
 
-``IRQ_STATUS`` bits 1 to 3 are sticky and cleared by writing one. ``MATRIX_ERROR`` is set when a matrix check fails. ``SENSE_ERROR`` is set when a read ends truncated, overrun or timed out, or a sense packet is dropped for its identifier. ``DEFECT_ERROR`` is set when a defect entry is dropped, DRAM answers an error, or a learner write-back fails. ``irq`` is high while any ``IRQ_STATUS`` bit and its enable are both set.
+``DEFECT_SIZE`` values above 20 and the table entry -8 are stored as written. They are reserved, and the tables of the channel model never use -8.
+
+``IRQ_STATUS`` bits 1 to 3 are sticky and cleared by writing one. An event in the same cycle as a clear of its bit leaves the bit set. ``MATRIX_ERROR`` is set when a matrix check fails. ``SENSE_ERROR`` is set when a read ends truncated, overrun or timed out, or a sense packet is dropped for its identifier. ``DEFECT_ERROR`` is set when a defect entry is dropped, DRAM answers an error, or a learner write-back fails. ``irq`` is high while any ``IRQ_STATUS`` bit and its enable are both set.
 
 Statistics
 ~~~~~~~~~~
 
-Every statistic counts events and saturates at 2^32-1. A statistic counts at most one event per cycle except where noted.
+Every statistic counts events and saturates at 2^32-1, one event per cycle at most. ``STAT_CLEAR`` takes effect at the end of its transfer, and an event in that cycle is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -313,7 +315,7 @@ Every statistic counts events and saturates at 2^32-1. A statistic counts at mos
      - CRC-32 checks that failed
    * - 4
      - ``ITERATIONS``
-     - decoder iterations started, so that once the decoder is idle it equals the sum of the iteration counts of the frames it finished
+     - decoder iterations started by passes up to the ending pass of their frame, so that once the decoder is idle it equals the sum of the iteration counts of the frames it finished
    * - 5
      - ``STALL_CYCLES``
      - cycles in which the decoder held an edge at issue for a hazard
@@ -358,7 +360,7 @@ The parity-check matrix is written as a list of edges in schedule order into the
 3. Write ``MATRIX_COMMIT``. ``MATRIX_STATUS.CHECKING`` is set while the check runs (at most 700 cycles).
 4. Poll ``MATRIX_STATUS`` until ``CHECKING`` is clear. ``VALID`` set means the matrix is in force. Otherwise ``ERROR`` gives the first rule that failed and ``IRQ_STATUS.MATRIX_ERROR`` is set.
 
-Any write to the matrix window clears ``VALID``. The check scans entries from 0 and stops at the entry that closes the 16th layer. ``EDGES`` gives the number of edges scanned. Entries after it are ignored.
+Any write to the matrix window and every ``MATRIX_COMMIT`` clear ``VALID``. The check scans entries from 0 and stops at the entry that closes the 16th layer, or after entry 639. ``EDGES`` gives the number of entries scanned, and entries after them are ignored. ``ERROR`` and ``EDGES`` keep their old values until the check ends.
 
 .. list-table::
    :header-rows: 1
@@ -379,7 +381,7 @@ Any write to the matrix window clears ``VALID``. The check scans entries from 0 
    * - 5
      - a column appears in no layer
 
-When several rules fail, the code of the first failing entry in scan order is reported, and code 5 is checked after the scan.
+When several rules fail, the code of the first failing entry in scan order is reported, the lowest code where that entry breaks several rules. Code 5 is checked after the scan and code 1 at its end.
 
 Jobs
 ----
@@ -421,7 +423,7 @@ A job is submitted by writing its key to ``JOB_KEY`` and then its command to ``J
      - [16]
      - learn enable
 
-``JOB_SUBMIT`` ends with ``pslverr`` and queues nothing when the job queue holds 16 jobs, when ``MATRIX_STATUS.VALID`` is clear, or when the first step is after the last. Otherwise the job enters the queue in the same cycle. Tags are not checked, so firmware may reuse a tag while a job with it is active, and then tells the two completions apart only by order.
+``JOB_SUBMIT`` ends with ``pslverr`` and queues nothing when the job queue holds 16 jobs, when ``MATRIX_STATUS.VALID`` is clear, or when the first step is after the last. Otherwise the job enters the queue at the end of the transfer. Tags are not checked, so firmware may reuse a tag while a job with it is active, and then tells the two completions apart only by order.
 
 Completion entries
 ~~~~~~~~~~~~~~~~~~
@@ -553,7 +555,7 @@ The defect table is read and written through an AXI4 master with 128-bit data, 4
      - in
      - 2
 
-The entry format and the transactions are in the specification, section Defect map. In this release the defect-map cache is not built, and the port is held idle: every valid output is low and ``m_axi_rready`` and ``m_axi_bready`` are high.
+The entry format and the transactions are in the specification, section Defect map. In this release the defect-map cache is not built, and the port is held idle: every valid output is low, and ``m_axi_rready`` and ``m_axi_bready`` are high from the second cycle after reset.
 
 Requests that meet
 ------------------

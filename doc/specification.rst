@@ -94,15 +94,15 @@ Slots
 ~~~~~
 
 1. The job at the head of the queue is taken when a slot is free and the reset flush has ended. It gets the lowest-numbered free slot. A job taken never waits for another job.
-2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted. With a defect-map cache, the scheduler also issues a defect lookup for the job's key, tagged with the same identifier, and prefetch lookups for queued jobs that have no slot yet.
-3. The receiver fills the slot's planes. On the first read of a job it also counts the zero bits of H. A first read that ends without error and counts at most ``ERASED_THRESHOLD`` zero bits completes the job as erased, without a decode.
+2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The number wraps from 63 to 0. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted. With a defect-map cache, the scheduler also issues a defect lookup for the job's key, tagged with the same identifier, and prefetch lookups for queued jobs that have no slot yet.
+3. The receiver fills the slot's planes. On the first read of a job it also counts the zero bits of H. A first read that ends without error and counts at most ``ERASED_THRESHOLD`` zero bits completes the job as erased, without a decode. Its completion reports the first step and 0 iterations.
 4. A read that ends with an error (truncated, overrun, timeout) completes the job with that status. The slot is freed after the status packet.
 5. When the read has ended, and for the mask step when the M plane is built, the slot is ready. Ready slots are dispatched to the decoder in the order they became ready.
-6. A decode that succeeds is checked by the CRC-32 pass over X. A pass sends the data packet and completes the job OK. A CRC mismatch sets the job's CRC-failed flag and counts as a decode failure.
+6. A decode that succeeds is checked by the CRC-32 pass over X. A pass sends the data packet and completes the job OK. A CRC mismatch sets the job's CRC-failed flag and counts as a decode failure of the job, although the decoder's own statistics count it as a successful decode (``DECODES`` and ``CRC_FAILS``, not ``DECODE_FAILS``).
 7. A decode failure moves the job to the next step, whose read reuses the slot. After a failure in the last step the job completes as uncorrectable.
 8. After the output packet of a job has been sent, its completion entry is pushed. A full completion queue holds the slot until there is room. The slot is then free.
 
-Slots that wait for the output formatter are served in the order they asked. The learner, once built, runs after the output packet of a job that completed OK and before its completion entry is pushed.
+Slots that wait for the output formatter are served in the order they asked, lowest slot first among those that asked in the same cycle. The CRC check and the data packet are two requests, so after a passing check the slot queues again behind slots that asked meanwhile. Completion entries are pushed in the order the output packets finished. The learner, once built, runs after the output packet of a job that completed OK and before its completion entry is pushed.
 
 Mask step
 ~~~~~~~~~
@@ -111,7 +111,7 @@ The mask step decodes this job's own 3-bit planes with the stuck-cell mask of th
 
 - A job that reaches the mask step from the 3-bit step reuses that read. A job that starts at the mask step first issues a 3-bit read.
 - When the defect entry is present, passed its checks and holds at least one promoted position, the M plane is built from its promoted positions and the decode applies it.
-- Otherwise the mask step is skipped only when this job has already failed an unmasked decode of the same 3-bit planes. In that case the job completes as uncorrectable if the mask step was its last step. When the planes have not been decoded yet, they are decoded with the mask off.
+- Otherwise the mask step is skipped only when this job has already failed an unmasked decode of the same 3-bit planes. The job then completes as uncorrectable, because the mask step is the last step, and its completion reports step 3 with the iteration count of the 3-bit decode. When the planes have not been decoded yet, they are decoded with the mask off.
 
 The defect-map cache is not built in this release, so every lookup behaves as if the entry were absent.
 
@@ -120,12 +120,13 @@ Sense receiver
 
 The receiver takes the sense data stream and writes each accepted packet into the planes of its slot. It holds one entry per slot: armed, generation, read mode, first-read flag, beat count and timer.
 
-- A packet is matched on its first beat. It is accepted when its identifier equals {slot, generation} of an armed slot. Otherwise every beat up to and including its ``TLAST`` is dropped, and ``TID_DROPS`` counts the packet once.
+- A packet is matched on its first beat. It is accepted when its identifier equals {slot, generation} of an armed slot. Otherwise, and always when the slot field is 3, every beat up to and including its ``TLAST`` is dropped, and ``TID_DROPS`` counts the packet once.
 - Beat b of an accepted packet writes plane b div 288 (H, S1, S2), block column (b mod 288) div 2, lanes 128 (b mod 2) to 128 (b mod 2) + 127. A packet is expected to carry 288, 576 or 864 beats for hard, 2-bit and 3-bit reads.
 - A ``TLAST`` before the expected last beat ends the read as truncated. The planes are left partly written.
 - A packet that has no ``TLAST`` on its expected last beat ends the read as overrun. The beats after the expected last one are dropped up to the ``TLAST``, and the read ends when that ``TLAST`` arrives.
-- Each armed slot has a timer, cleared when the slot is armed and at every accepted beat of its packet. When it reaches ``SENSE_TIMEOUT`` the read ends as timed out and the slot is disarmed. The rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. A packet that arrives later finds the identifier retired and is dropped and counted.
-- On the first read of a job, D is written zero. On every later read, D is set where the new H bit differs from the H bit of the previous read: D = D | (H_old ^ H_new).
+- Each armed slot has a timer, cleared when the slot is armed and at every beat taken for its packet, including the dropped beats of an overrun. When ``SENSE_TIMEOUT`` cycles pass without such a beat, the read ends as timed out and the slot is disarmed. The rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. A packet that arrives later finds the identifier retired and is dropped and counted.
+- On the first read of a job, D is written zero. On every later read, D is set where the new H bit differs from the H bit of the previous read: D = D | (H_old ^ H_new). Planes are written a whole 256-bit word at a time, so a read that ends early leaves the words it completed updated and the rest as they were. The job then ends with an error, so those planes are never used.
+- Only H of a first read is counted for the erased check, and only a read that ends without error can be erased.
 - ``s_sense_tready`` is low only while the receiver cannot write a beat into the slot buffer. In the dropping cases beats are taken without stall.
 
 A read ends, and the scheduler is told, only after every plane write of its packet has been done.
@@ -133,12 +134,40 @@ A read ends, and the scheduler is told, only after every plane write of its pack
 Slot buffer
 -----------
 
-Each slot has six planes of 144 words of 256 bits: H, S1, S2, D, M and X. Each plane sits on its own single-port RAM. Clients reach a plane by slot number: the receiver (H, S1, S2, D), the decoder read (H, S1, S2, M), the decoder write (X), the output formatter (X), the mask expander (M) and the learner (H, S1, S2, D, X). A read returns its data two cycles after the request. The scheduler never lets two clients use the same plane of the same slot in the same cycle, and a bound checker flags any collision.
+Each slot has six planes of 144 words of 256 bits: H, S1, S2, D, M and X. Each plane sits on its own single-port RAM. Clients reach a plane by slot number: the receiver (H, S1, S2, D), the decoder read (H, S1, S2, M), the decoder write (X), the output formatter (X), the mask expander (M) and the learner (H, S1, S2, D, X). A read returns its data two cycles after the request and holds it until the client's next read. The scheduler never lets two clients use the same plane of the same slot in the same cycle, and a bound checker flags any collision.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Client
+     - Reads
+     - Writes
+   * - receiver
+     - H, D
+     - H, S1, S2, D
+   * - decoder read
+     - H, S1, S2, M
+     - 
+   * - decoder write
+     - 
+     - X
+   * - output formatter
+     - X
+     - 
+   * - mask expander
+     - 
+     - M
+   * - learner
+     - H, S1, S2, D, X
+     - 
+
+An access outside these rights is ignored and flagged by the checker.
 
 LLR mapper
 ----------
 
-The mapper turns the planes of 256 lanes of one block column into channel LLRs in one cycle. The table is chosen by the job's page type and the read mode of its step. The index is H for a hard read, {H, S1} for a 2-bit read and {H, S1, S2} for a 3-bit read, with H the most significant bit. When the decode uses the mask, a lane with M set gets LLR zero, whatever the table says. The tables reset to a symmetric default and are programmed by firmware from the channel model.
+The mapper turns the planes of 256 lanes of one block column into channel LLRs in one cycle. The table is chosen by the job's page type and the read mode of its step. The index is H for a hard read, {H, S1} for a 2-bit read and {H, S1, S2} for a 3-bit read, with H the most significant bit. When the decode uses the mask, a lane with M set gets LLR zero, whatever the table says. The decoder reads only the planes its read mode uses (H, then S1 for 2-bit and 3-bit reads, S2 for 3-bit reads, and M only when the mask is used), because the other planes may hold another read's data. The tables reset to a symmetric default and are programmed by firmware from the channel model.
 
 Decoder
 -------
@@ -181,7 +210,7 @@ The result is exactly that of processing the layer passes one after another as a
 - A 144-bit scoreboard marks a column from the read of its edge until the write of that edge. An edge whose column is marked waits at the issue stage. Stalls happen only there. Every later stage carries a valid bit and always advances.
 - Layers are atomic. Once the first edge of a layer pass has issued, all its edges issue, so every issued layer drains through the back end and clears its marks.
 - The record of a layer is read once at the start of its pass and written once at its end. The sign of each edge is read with the edge and written with its write-back.
-- X writes trail the APP writes by at least the latency of the termination decision. When a frame ends, the queued X writes of its later layer passes are dropped, so X is exactly the word that the window checked.
+- X writes trail the APP writes by at least the latency of the termination decision. Every edge write-back of a pass up to the ending pass writes the hard decisions of its column to X, in schedule order. When a frame ends, the queued X writes of its later layer passes are dropped, so X is exactly the word that the window checked.
 - Frame switch: the layer pass in progress finishes issuing, then the next frame starts. Passes issued after the ending pass still drain through the back end without writing X. First-touch reads of the next frame obey the scoreboard too, which keeps the write order of every column.
 - The result of a frame (slot, success, iterations) is reported only after every X write of that frame has been done.
 
