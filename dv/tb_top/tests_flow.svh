@@ -475,7 +475,10 @@ task automatic test_flow_reset_idle();
   for (int n = 0; n < 3; n++) flow_job(RBER_HARD, STEP_HARD, STEP_MASK, key, tag);
   flow_finish();
 
+  // Hold the bus lock over each reset below. A background pop that straddles the reset keeps the
+  // bus past the release, and the transfer at release then waits for a reset that never comes.
   flash.beat_at_release = 1'b1;
+  lock_apb();
   fork
     reset_dut($urandom_range(20, 1));
     begin
@@ -485,6 +488,7 @@ task automatic test_flow_reset_idle();
                  ));
     end
   join
+  apb_lock = 1'b0;
   reg_read_ok(ADDR_STATUS, value);
   if (value[0] || value[2] || value[12:8] != 0 || value[20:16] != 0)
     tb_error($sformatf("STATUS after reset is 0x%08h", value));
@@ -500,6 +504,7 @@ task automatic test_flow_reset_idle();
   wait_cycles($urandom_range(200, 20));
   if (sense_flush_req !== 1'b1) tb_error("sense_flush_req not held while the flush is open");
   flash.ack_flush_enable = 1'b1;
+  lock_apb();
   fork
     reset_dut(3);
     begin
@@ -507,6 +512,7 @@ task automatic test_flow_reset_idle();
       if (err !== 1'b0) tb_error("IRQ_ENABLE write in the first cycle after reset refused");
     end
   join
+  apb_lock = 1'b0;
   reg_read_ok(ADDR_IRQ_ENABLE, value);
   if (value != 32'h0000_0005) tb_error($sformatf("IRQ_ENABLE reads 0x%08h after its write", value));
   reg_write_ok(ADDR_IRQ_ENABLE, 32'h0);
