@@ -24,7 +24,9 @@ FORMAT_FILES = $(sort $(shell find rtl dv -path dv/tests/fixtures -prune -o \
 # TESTS
 TEST_LIST ?= dv/tests.list
 TEST_TIMEOUT ?= 300
-VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique
+# Testbench warnings do not stop a test build, because make lint holds the shipped RTL to -Wall.
+VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+  -Wno-fatal
 ONLY ?=
 VERILATOR_COVERAGE ?= verilator_coverage
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
@@ -46,15 +48,17 @@ UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
-	coverage formal pnr model tool-versions tool-commands clean
+	coverage fer formal pnr model tool-versions tool-commands clean
 
 help:
 	@echo "make lint elab test    checks run in CI"
 	@echo "make format            formats every SystemVerilog file in place"
 	@echo "make coverage          line and branch coverage of the test list in Verilator"
+	@echo "make fer               RTL frame failures against the floating-point reference"
 	@echo "make synth             synthesis of SYNTH_TOP (default $(SYNTH_TOP)) into $(BUILD)/synth"
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
+	@echo "make mutants-equiv     equivalence proofs of the surviving mutants"
 	@echo "make tool-versions     versions of the EDA tools"
 
 # LINT
@@ -129,6 +133,12 @@ mutants-draw:
 	@[ -n "$(UNIT)" ] || { echo "mutants-draw: give UNIT=name" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --table $(MUTANT_TABLE)
 
+# Proofs of the mutants that no test can kill. Each also shows that a real change on the same
+# logic is not proved.
+.PHONY: mutants-equiv
+mutants-equiv:
+	dv/mutants/prove_equiv.sh --build $(BUILD)/mutants_equiv --jobs $(JOBS)
+
 # COVERAGE
 # Line coverage counts branch arms as lines, so it serves for branch coverage too.
 coverage: $(CODE_POOL)
@@ -140,6 +150,21 @@ coverage: $(CODE_POOL)
 	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/data/*.dat
 	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
 	  $(BUILD)/coverage/data/*.dat
+
+# FER
+FER_DIR := build/fer
+FER_TIMEOUT ?= 7200
+FER_INPUTS := dv/fer/study.py dv/fer/channel.py dv/fer/bp_float.py dv/fer/minsum_fixed.py \
+  dv/code/encode.py dv/code/ldpc_code.py dv/tests/cases/code_matrix.hex
+
+$(FER_DIR)/frames_settings.txt: $(FER_INPUTS)
+	$(PYTHON) dv/fer/study.py --frames
+
+fer: $(FER_DIR)/frames_settings.txt $(CODE_POOL)
+	rm -f $(FER_DIR)/rtl_results.txt
+	$(PYTHON) dv/run_tests.py --list dv/fer/fer.list --build $(FER_DIR)/run --simulators sim \
+	  --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
+	$(PYTHON) dv/fer/compare.py --dir $(FER_DIR) --exact
 
 # NOT BUILT YET
 formal pnr model:
