@@ -1,0 +1,489 @@
+Channel model and FER study
+===========================
+
+We model a NAND word line by the threshold voltage (Vt) of each cell. A cell is programmed to one of N equiprobable levels, and its Vt is Gaussian around the level mean. The same model drives the FER study (``dv/fer/channel.py``) and the flash model of the top-level testbench, so every rule that changes a read bit is given here exactly.
+
+Levels and wear
+---------------
+
+Level 0 is the erased level and levels 1 to N-1 are programmed. With level spacing D and wear parameter w:
+
+- the mean of level i is i D for i of at least 1, and -0.5 D for the erased level, so the erased level sits 1.5 D below level 1
+- the sigma of a programmed level is 0.05 V times w, and the erased level is 1.5 times wider
+- read threshold T_i (i = 1 to N-1) lies halfway between the means of levels i-1 and i
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cell
+     - Levels N
+     - Spacing D
+     - Pages
+     - Soft step delta
+   * - TLC
+     - 8
+     - 0.6 V
+     - lower, middle, upper
+     - 75 mV
+   * - QLC
+     - 16
+     - 0.3 V
+     - lower, middle, upper, top
+     - 37.5 mV
+
+Wear scales every sigma by the same factor. At w = 1 a TLC page is nearly error free, and the operating point below is at w = 3.46. The soft step delta is D / 8, which gives the largest mutual information of the 3-bit read at the operating point (it changes by under 0.1 % between D / 6 and D / 8).
+
+Page bits
+---------
+
+Levels carry a reflected Gray code g(i) = i XOR (i >> 1). Page p (0 for lower) stores the complement of bit P-1-p of g(i), where P is the number of pages, so the erased level stores all ones. A page's bit changes only at its own thresholds.
+
+.. list-table:: TLC levels
+   :header-rows: 1
+
+   * - Level
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+   * - lower
+     - 1
+     - 1
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - middle
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+     - 1
+     - 1
+   * - upper
+     - 1
+     - 0
+     - 0
+     - 1
+     - 1
+     - 0
+     - 0
+     - 1
+
+The TLC lower page reads at T_4, the middle page at T_2 and T_6, and the upper page at T_1, T_3, T_5 and T_7. On QLC the lower page reads at T_8, the middle page at T_4 and T_12, the upper page at every T_i with i = 2 mod 4, and the top page at every odd T_i.
+
+A codeword is written to one page. The other pages of the word line hold random data, so a cell whose codeword bit is b takes one of the N/2 levels that store b on that page, each with equal probability. Its Vt is the level mean plus the level sigma times a standard normal sample.
+
+A stuck cell is given by its codeword position and a level. It takes that level whatever the data, and its Vt is drawn from that level's distribution like any other cell.
+
+Reads
+-----
+
+A cell is on the upper side of a threshold when its Vt is at or above it. Let d be the distance from Vt to the nearest threshold of the page being read.
+
+- H is the page bit of the level whose region (between adjacent thresholds) contains Vt.
+- S1 is 1 when d < 2 delta.
+- S2 is 1 when d < delta, or when 2 delta <= d < 3 delta.
+
+So (S1, S2) encodes four reliability classes, and S1 alone is the weak zone of the 2-bit read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Distance d
+     - S1
+     - S2
+   * - below delta
+     - 1
+     - 1
+   * - delta to 2 delta
+     - 1
+     - 0
+   * - 2 delta to 3 delta
+     - 0
+     - 1
+   * - 3 delta or more
+     - 0
+     - 0
+
+A hard read returns H, a 2-bit read returns H and S1, and a 3-bit read returns H, S1 and S2. The flash channel controller senses at T, T +- delta, T +- 2 delta and T +- 3 delta around each of the page's thresholds for a 3-bit read. Because 3 delta is under D / 2, the zones of two thresholds never overlap. The table index is H for a hard read, {H, S1} for a 2-bit read and {H, S1, S2} for a 3-bit read, H being the most significant bit.
+
+Region LLRs and tables
+----------------------
+
+The floating-point reference is fed the exact LLR of each region, ln P(region | 0) - ln P(region | 1), where P(region | b) averages the Gaussian probability of the region over the N/2 levels that store b. The values are limited to +-40.
+
+The RTL tables hold the same LLRs multiplied by a scale factor, rounded to the nearest integer (ties away from zero) and clamped to [-7, 7]. ``dv/tests/cases/llr_tables.hex`` holds the TLC tables at the operating point with scale 1.5. It has 12 lines of 8 hex digits, line 3 page_type + mode with mode 0 for hard, 1 for 2-bit and 2 for 3-bit. Entry i (the table index) is in bits 4i+3 to 4i, two's complement, and unused entries are zero. TLC has no top page, so page type 3 holds a copy of the upper page tables.
+
+.. list-table:: Tables at w = 3.46, scale 1.5
+   :header-rows: 1
+
+   * - Page
+     - Hard
+     - 2-bit
+     - 3-bit
+   * - lower
+     - 7 -7
+     - 7 2 -7 -2
+     - 7 6 3 1 -7 -6 -3 -1
+   * - middle
+     - 6 -6
+     - 7 2 -7 -2
+     - 7 6 3 1 -7 -6 -3 -1
+   * - upper
+     - 5 -5
+     - 7 2 -7 -2
+     - 7 5 3 1 -7 -6 -4 -1
+
+At the operating point the exact 3-bit LLRs of the middle page are 7.23, 3.70, 2.22 and 0.74 for the four classes with H = 0, and the negatives for H = 1.
+
+Code and encoder
+----------------
+
+The team's matrix image ``dv/tests/cases/code_matrix.hex`` is written by ``dv/code/gen_code.py`` with seed 20251. Every column sits in four layers that are at least three layers apart around the schedule cycle. Each of eight gap patterns (for example 7, 3, 3, 3) is used at all 16 rotations for the information columns, and the pattern 6, 4, 3, 3 for the parity columns, so every layer has exactly 36 circulants. Shifts are chosen greedily, rejecting any 4-cycle and keeping the candidate that closes the fewest 6-cycles, and then refined over six sweeps.
+
+- The lifted graph has girth 6, with 64 base 6-cycles (16,384 lifted ones).
+- The parity part has GF(2) rank 4,095.
+- Because no column is shared by layers less than three apart, the pipeline model (one read a cycle, writes from 12 cycles after a layer's last read) has no stall at all. It stays stall free up to a write latency of 69 cycles.
+
+The test encoder (``dv/code/encode.py``) fixes the last codeword bit (block column 143, lane 255) to zero and drops the last check row of layer 15, then solves the remaining 4,095 by 4,095 system with the inverse found by GF(2) elimination. The inverse is built from the matrix image on first use and cached under ``build/code/``. Every encoded word is checked to have a zero syndrome. The all-ones word is a codeword, but the encoder never produces it.
+
+Operating point
+---------------
+
+We measure on the TLC middle page with 3-bit reads. The floating-point reference is flooding sum-product on the exact region LLRs, stopping on a zero syndrome or after 20 iterations. A frame fails when it does not reach a zero syndrome or ends on a word other than the one sent. The sweep uses 1,000 frames of seed 7001 at every point, with the same data and noise samples at every wear.
+
+.. list-table:: Floating-point sweep, 1,000 frames
+   :header-rows: 1
+
+   * - Wear w
+     - Raw BER
+     - Failures
+     - Mean iterations
+   * - 3.30
+     - 0.01726
+     - 0
+     - 7.21
+   * - 3.40
+     - 0.01940
+     - 1
+     - 10.09
+   * - 3.43
+     - 0.02005
+     - 5
+     - 11.62
+   * - 3.44
+     - 0.02028
+     - 13
+     - 12.28
+   * - 3.45
+     - 0.02050
+     - 28
+     - 13.02
+   * - 3.46
+     - 0.02073
+     - 59
+     - 13.84
+   * - 3.47
+     - 0.02095
+     - 100
+     - 14.74
+   * - 3.48
+     - 0.02117
+     - 166
+     - 15.58
+   * - 3.50
+     - 0.02162
+     - 370
+     - 17.38
+   * - 3.55
+     - 0.02275
+     - 884
+     - 19.71
+
+The operating point is w = 3.46 (raw BER 2.07 %), where the reference fails 59 of 1,000 frames.
+
+Fixed-point study
+-----------------
+
+At the operating point we ran the decoder arithmetic of the specification (section Decoder) in ``dv/fer/minsum_fixed.py``, with 20 iterations and early termination on, over the offset and the table scale. Rows marked 1,000 used the full frame set, the others screened 100 frames. The reference fails 59 of 1,000 and 6 of 100 of the same frames.
+
+.. list-table:: Fixed-point failures at w = 3.46
+   :header-rows: 1
+
+   * - Scale
+     - 3-bit table (H = 0)
+     - Frames
+     - Offset 0
+     - Offset 1
+     - Offset 2
+     - Offset 3
+   * - 0.5
+     - 4 2 1 0
+     - 1,000
+     - 1,000
+     - 1,000
+     - 1,000
+     - 1,000
+   * - 0.625
+     - 5 2 1 0
+     - 1,000
+     - 1,000
+     - 1,000
+     - 1,000
+     - 1,000
+   * - 0.75
+     - 5 3 2 1
+     - 1,000
+     - 1,000
+     - 981
+     - 1,000
+     - 1,000
+   * - 1.0
+     - 7 4 2 1
+     - 100
+     - 100
+     - 85
+     - 100
+     - 100
+   * - 1.25
+     - 7 5 3 1
+     - 1,000
+     -
+     - 821
+     -
+     -
+   * - 1.5
+     - 7 6 3 1
+     - 1,000
+     -
+     - 674
+     -
+     -
+   * - 1.5
+     - 7 6 3 1
+     - 100
+     - 100
+     - 70
+     - 100
+     - 100
+   * - 1.75
+     - 7 6 4 1
+     - 1,000
+     -
+     - 905
+     -
+     -
+   * - 2.0
+     - 7 7 4 1
+     - 100
+     - 100
+     - 98
+     - 100
+     - 100
+
+We chose scale 1.5 and offset 1. The fixed-point decoder fails 674 of 1,000 frames where the reference fails 59, so the FER target of 1.5 times the reference is missed by a wide margin. The fixed-point decoder reaches 5 of 100 failures only near w = 3.40, about 0.15 dB in sigma below the reference. With a code this long the waterfall is so steep that this small gap becomes a factor of ten in failures.
+
+Most of the loss comes from the number formats. Screening runs of experimental decoder variants, which are not kept in the project, on the same 100 frames (6 failures for the reference) separate the causes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Decoder
+     - Failures of 100
+   * - layered sum-product, exact LLRs
+     - 0
+   * - layered offset min-sum in floating point, offset 0.5, exact LLRs
+     - 7
+   * - the same, channel LLRs from the 4-bit table at scale 1.0
+     - 14
+   * - the same, channel LLRs from the 4-bit table at scale 1.5
+     - 44
+   * - integer, 4-bit channel, 7-bit APP, 5-bit magnitude, channel doubled, offset 1, scale 1.0
+     - 14
+   * - integer, 5-bit channel, 7-bit APP, 5-bit magnitude, offset 1, scale 2.0
+     - 11
+
+The offset is counted in channel LLR steps, so an offset near 0.5 (the best offset in floating point) needs a scale near 2, which clamps the strongest two classes together. A finer offset alone does not close the gap, because rounding the channel LLRs to 4 bits already doubles the failures.
+
+Arithmetic variants
+-------------------
+
+In a second study we kept every format of the specification (4-bit channel LLR, 6-bit APP, check-node magnitudes saturated to 15, offset min-sum, 20 iterations) and the operating point, and varied only what the arithmetic leaves open:
+
+- the table entries, chosen one by one instead of from one scale factor
+- how the channel LLR enters the APP. The specification takes it as it is. With the shift, one channel LSB is worth two APP LSBs. With companding, channel magnitudes 0 to 7 enter as 0, 1, 2, 3, 5, 7, 10 and 14, and the sign is kept.
+- the offset, which is always counted in APP LSBs
+- a floor of 1 on the offset, so that mag = max(m - offset, min(m, 1)) in steps 2 and 6 of the specification's arithmetic. A nonzero magnitude then never drops to zero.
+
+``dv/fer/minsum_fixed.py`` holds these as parameters, and ``dv/fer/study.py --variants`` runs the list below. We chose tables and offsets on the study frames (seed 7001, 59 reference failures) and measured the choice on the frames of the RTL run (seed 7002, 63 reference failures). The ratio is against the reference on the RTL frames.
+
+.. list-table:: Variants at w = 3.46, failures of 1,000
+   :header-rows: 1
+
+   * - Arithmetic
+     - 3-bit table (H = 0)
+     - APP values
+     - Offset
+     - Seed 7001
+     - Seed 7002
+     - Ratio
+   * - specification
+     - 7 6 3 1
+     - 7 6 3 1
+     - 1
+     - 674
+     - 686
+     - 10.9
+   * - specification
+     - 7 4 3 1
+     - 7 4 3 1
+     - 1
+     - 505
+     - 488
+     - 7.7
+   * - floor 1
+     - 7 4 3 1
+     - 7 4 3 1
+     - 1
+     - 329
+     - 326
+     - 5.2
+   * - shift
+     - 7 4 2 1
+     - 14 8 4 2
+     - 1
+     - 879
+     - 891
+     - 14.1
+   * - shift
+     - 6 3 2 1
+     - 12 6 4 2
+     - 1
+     - 413
+     - 401
+     - 6.4
+   * - shift
+     - 5 3 2 1
+     - 10 6 4 2
+     - 1
+     - 316
+     - 315
+     - 5.0
+   * - shift
+     - 5 3 2 1
+     - 10 6 4 2
+     - 2
+     - 981
+     - 974
+     - 15.5
+   * - shift, floor 1
+     - 5 3 2 1
+     - 10 6 4 2
+     - 1
+     - 350
+     - 332
+     - 5.3
+   * - companded
+     - 6 4 3 1
+     - 10 5 3 1
+     - 1
+     - 188
+     - 206
+     - 3.3
+   * - companded, floor 1
+     - 6 4 3 1
+     - 10 5 3 1
+     - 1
+     - 118
+     - 132
+     - 2.1
+   * - companded, floor 1
+     - 6 5 3 1
+     - 10 7 3 1
+     - 1
+     - 254
+     - 247
+     - 3.9
+
+No variant reaches the target of 1.5 times the reference. The best one, companding with the floor, fails 132 of the RTL frames where the target allows 94. The table 7 4 3 1 needs no change to the RTL and brings the failures from 686 to 488. Twenty other tables with the specification's entry were screened on the study frames, and each failed more than three in four of the frames it ran before the screen stopped it.
+
+Screening runs of a floating-point copy of the layered decoder, which is not kept in the project, show where the margin goes:
+
+.. list-table:: Floating-point layered decoder, failures of 1,000
+   :header-rows: 1
+
+   * - Decoder
+     - Seed 7001
+     - Seed 7002
+   * - offset min-sum, exact LLRs, offset 0.35
+     - 234
+     -
+   * - offset min-sum, exact LLRs, offset 0.5
+     - 93
+     - 98
+   * - offset min-sum, exact LLRs, offset 0.65
+     - 81
+     - 88
+   * - offset min-sum, exact LLRs, offset 0.8
+     - 174
+     -
+   * - exact LLRs times 1.4, APP clamped to 31 and magnitudes to 15, offset 1
+     - 100
+     - 127
+   * - channel values 10 5 3 1, otherwise the same (the companded variant)
+     - 188
+     - 206
+   * - channel values 10.01 5.01 3.01 1.01, otherwise the same
+     - 132
+     - 152
+
+We draw these conclusions:
+
+- Layered offset min-sum itself, in floating point with exact LLRs and its best offset, fails 1.40 times as many RTL frames as the reference. The target leaves almost nothing for quantization.
+- The best offset is near 0.65 of an LLR unit, so with an offset of one APP LSB the channel must enter at about 1.4 APP LSBs per LLR unit. The strongest class then needs 10 APP LSBs and the weakest 1. The specification's entry clamps the strong class at 7, and the shift cannot give an odd value, so only companding holds both ends.
+- Clamping the APP and the magnitudes adds 19 failures at seed 7001 and 39 at seed 7002.
+- Integer channel values cost most. A perturbation of 0.01 removes about two thirds of that loss, so much of it comes from exact ties, where a magnitude equal to the offset gives a message of zero. The floor keeps such messages at 1.
+
+Should the best variant be adopted, the change to the specification's arithmetic is:
+
+- Step 1 takes, on the first touch, a_p = sign(L) E(abs(L)) with E = 0, 1, 2, 3, 5, 7, 10, 14 for abs(L) = 0 to 7. A masked LLR of zero still enters as zero.
+- Steps 2 and 6 use mag = max(m - offset, min(m, 1)).
+- The TLC middle-page 3-bit table at the operating point becomes 6 4 3 1 -6 -4 -3 -1, with offset 1.
+
+The hard and 2-bit tables and the other pages would need new values under companding, and they were not studied. Even this variant misses the target by a factor of 1.4, and we found no way to meet the target within these formats.
+
+Frames for the RTL run
+----------------------
+
+``dv/fer/study.py --frames`` writes 1,000 frames of seed 7002 at the operating point into ``build/fer/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``frames_planes.hex``
+     - per frame 432 lines, the H, S1 and S2 planes in that order, each 144 lines of 64 hex digits (lane 255 first)
+   * - ``frames_code.hex``
+     - per frame 144 lines, the codeword sent
+   * - ``frames_settings.txt``
+     - page type, read mode, offset, iteration limit, early termination and frame count
+   * - ``frames_float.txt``
+     - per frame the frame number, reference success (0 or 1) and iterations
+   * - ``frames_fixed.txt``
+     - per frame the frame number, fixed-point success, iterations, and 1 when the decoded word is the codeword
+
+On these frames the reference fails 63 and the fixed-point model 686.
+
+The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok`` per frame. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count or a file is missing or short. With ``--exact`` it also fails on any frame whose line differs from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
+
+``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. On the current RTL it reports 686 failures against 63 for the reference, a ratio of 10.9, so the target fails. Every frame of the RTL run matches the fixed-point model.
