@@ -1,0 +1,35 @@
+Known issues
+============
+
+Each line is a failing test, a missed target, a feature not yet built or a known weakness, with its reason. Work may land with these, but a release has every feature and no known data corruption or hang.
+
+Missed targets
+--------------
+
+- FER against floating-point BP (``make fer``): on 1,000 fixed-seed TLC middle-page frames with 3-bit reads at 20 iterations, the RTL fails 686 frames and the floating-point sum-product reference fails 63, which is 10.9 times against the required 1.5 times. The RTL matches the bit-exact model frame by frame, so the miss lies in the specified arithmetic. The operating point sits on a very steep waterfall, where a small gap to floating-point BP is worth many times the failures. A floating-point layered offset min-sum already fails 88 of these frames (1.4 times), which leaves almost nothing for quantization. Two attempts were made within the customer's formats. The first chose the table scale and the offset (the figure above). The second tried other tables, a channel LSB worth two APP LSBs, companded channel values and an offset that never zeroes a nonzero magnitude. Its best table for today's arithmetic gives 488 failures (7.7 times) in the bit-exact model and is not applied yet. Its best variant (companded channel values with the offset floor) gives 132 failures (2.1 times) and needs a change of the specified arithmetic. The channel model note gives every figure. Meeting the target needs wider formats than the customer fixed, which needs the customer's agreement.
+
+Features not yet built
+----------------------
+
+- The defect-map cache, the mask expander and the AXI4 master are not built. The DRAM port is held idle, and every defect lookup behaves as if the codeword had no entry, so the mask step never applies a mask.
+- The stuck-cell learner is not built. The learn enable of a job is accepted and has no effect, and the learned flag of every completion is zero.
+- The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
+- The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI and has no recorded figure.
+
+Verification weaknesses
+-----------------------
+
+- The team's matrix never stalls the decoder, because layers that share a column are at least three apart in its schedule. Only ``dec_hazard`` and ``dec_shapes``, which reorder the matrix, exercise the scoreboard.
+- The three frames of ``dec_flip`` come from an offline seed search on the all-zero codeword. If the matrix image changes, the test fails and the search must be repeated.
+- The top-level testbench does not check that ready slots reach the decoder in ready order or that the formatter serves slots in request order. ``STALL_CYCLES`` is measured but never predicted, and statistics are compared only when the block is idle.
+- The flash model keeps 64 cycles clear on each side of the sense timeout, so an off-by-one in the timer would not be caught.
+- The same-cycle rules of the interface note (a take meeting a submit, a push meeting a pop) are reached only by chance, and statistic saturation is not tested.
+- The DRAM slave model's read and write paths have not been exercised, because the port is idle.
+- The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
+- Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
+
+Design weaknesses
+-----------------
+
+- The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
+- The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.

@@ -1,0 +1,66 @@
+# Bisect-LDPC
+
+Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD controller. It decodes 4 KiB codewords of a rate-0.889 QC-LDPC code (Z = 256, 16 x 144 base matrix) with a 256-lane layered offset min-sum decoder, escalating from a hard retry to 2-bit and 3-bit soft reads. It targets ASAP7 at a single 480 MHz clock.
+
+```
+            APB4                sense req             sense data (AXI4-Stream)
+             |                     ^                        |
+     +-------v------+  jobs  +-----+----------+  arm/done +--v----------+
+     | bs_apb_regs  |<------>|bs_job_scheduler|<--------->| bs_sense_rx |
+     +--+-------+---+        +--+---------+---+           +------+------+
+        | cfg   | matrix        | dispatch | drain               | H S1 S2 D
+        v       v               v          v                     v
+     +--+-------+---------+  +--+----------+-----+    +----------+-----+
+     |  bs_ldpc_decoder   |  | bs_output_formatter|   | bs_slot_buffer |
+     |  bs_llr_mapper     |  | CRC-32, status     |   | 3 slots x 6    |
+     +---------+----------+  +---------+----------+   | planes         |
+               ^  H S1 S2 M in, X out   | X          +--------+-------+
+               +-----------------------+--------------------+
+                                       v
+                              data out (AXI4-Stream)
+```
+
+## Features
+
+- APB4 register block with matrix load and validated commit, LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
+- Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, and escalation from hard retry to 2-bit and 3-bit soft.
+- Sense receiver with read-disagreement plane, erased-page detection, and truncation, overrun, timeout and identifier checks.
+- Layered offset min-sum decoder, one circulant per cycle across 256 lanes, with compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
+- Output formatter with the outer CRC-32 check and a status beat per job.
+
+The defect-map cache and the stuck-cell learner are specified but not built. The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
+
+## Documents
+
+- [doc/specification.rst](doc/specification.rst): behaviour, formats and the decoder's arithmetic
+- [doc/interface.rst](doc/interface.rst): ports, registers, packets and what happens when requests meet
+- [doc/design_review.rst](doc/design_review.rst): faults found in the plan and the tests that cover them
+- [doc/known_issues.rst](doc/known_issues.rst)
+- [sw/bs_ldpc_regs.h](sw/bs_ldpc_regs.h): register header for firmware
+
+## Build and test
+
+The test command is `make lint elab test mutants mutants-equiv`. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
+
+| target | what it does |
+| --- | --- |
+| `make lint` | Verilator and slang lint of every shipped file list, Verible format check |
+| `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
+| `make test` | every unit and top-level test in the simulator and in Verilator |
+| `make mutants` | the mutation table, each fault applied to a copy and run against its test |
+| `make mutants-equiv` | the equivalence proofs of the mutants that no test can kill |
+| `make synth` | synthesis for ASAP7 at the slow corner (not in CI) |
+| `make fer` | the FER target run (not in CI, about 10 minutes) |
+
+## Measured results
+
+Each figure names the make target that measured it. The targets are the customer's figures.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| decoder cycles a codeword at 10 iterations, early termination off, back to back | at most 6,547 (300 MB/s) | 5,760, no hazard stall (341 MB/s) | `make test` (`dec_throughput`) |
+| block cycles a codeword, hard jobs back to back, same settings | at most 6,547 | 5,760 | `make test` (`throughput_top`) |
+| frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 686 against 63, 10.9 times (missed) | `make fer` |
+| worst setup slack, whole block at 480 MHz, slow corner, before layout | at least 0 ps | see doc/known_issues.rst | `make synth SYNTH_TOP=bs_ldpc_top` |
+
+The FER miss is explained in [doc/channel_model.rst](doc/channel_model.rst) and listed in the known issues. Layout (`make pnr`) has not been run.
