@@ -221,58 +221,36 @@ module bs_tb_apb_master #(
     @(posedge clk) wait_count <= WAIT_LIMIT;
   endproperty
 
-  assert property (enable_needs_select)
-  else begin
+  function automatic void protocol_error(string message);
     errors++;
-    $display("%0t apb: penable without psel", $time);
-  end
+    $display("%0t apb: %s", $time, message);
+  endfunction
+
+  assert property (enable_needs_select)
+  else protocol_error("penable without psel");
 
   assert property (setup_then_access)
-  else begin
-    errors++;
-    $display("%0t apb: setup phase not followed by a stable access phase", $time);
-  end
+  else protocol_error("setup phase not followed by a stable access phase");
 
   assert property (stable_while_waiting)
-  else begin
-    errors++;
-    $display("%0t apb: transfer changed while waiting", $time);
-  end
+  else protocol_error("transfer changed while waiting");
 
   assert property (access_ends)
-  else begin
-    errors++;
-    $display("%0t apb: access phase held after pready", $time);
-  end
+  else protocol_error("access phase held after pready");
 
   assert property (read_strobes_low)
-  else begin
-    errors++;
-    $display("%0t apb: strobes set on a read", $time);
-  end
+  else protocol_error("strobes set on a read");
 
   assert property (no_ready_in_reset)
-  else begin
-    errors++;
-    $display("%0t apb: pready high while rst_n is low", $time);
-  end
+  else protocol_error("pready high while rst_n is low");
 
   assert property (ready_known)
-  else begin
-    errors++;
-    $display("%0t apb: pready unknown in the access phase", $time);
-  end
+  else protocol_error("pready unknown in the access phase");
 
   assert property (response_known)
-  else begin
-    errors++;
-    $display("%0t apb: pslverr unknown at the end of a transfer", $time);
-  end
+  else protocol_error("pslverr unknown at the end of a transfer");
 
   assert property (wait_limit)
-  else begin
-    errors++;
-    $display("%0t apb: more than %0d wait states", $time, WAIT_LIMIT);
-  end
+  else protocol_error($sformatf("more than %0d wait states", WAIT_LIMIT));
 
 endmodule
