@@ -339,13 +339,13 @@ Every statistic counts events and saturates at 2^32-1, one event per cycle at mo
      - defect entries dropped and DRAM error responses
    * - 12
      - ``DEFECT_HITS``
-     - defect lookups that hit the cache
+     - lookups and prefetches that found their entry in the cache or a fill of it in flight
    * - 13
      - ``DEFECT_MISSES``
-     - defect lookups that missed the cache
+     - lookups and prefetches that issued a DRAM read
    * - 14
      - ``LEARN_COMMITS``
-     - defect entries written back by the learner
+     - learner write-backs that ended with an OKAY response
    * - 15
      - ``LEARN_ERRORS``
      - learner write-backs that ended with an error response
@@ -555,7 +555,12 @@ The defect table is read and written through an AXI4 master with 128-bit data, 4
      - in
      - 2
 
-The entry format and the transactions are in the specification, section Defect map. In this release the defect-map cache is not built, and the port is held idle: every valid output is low, and ``m_axi_rready`` and ``m_axi_bready`` are high from the second cycle after reset.
+The entry format is in the specification, section Defect map. Every transaction moves one whole entry.
+
+- A read is one burst of 17 beats (``ARLEN`` = 16) at the entry's address, with ``ARID`` equal to the number of the miss-status register, 0 to 7. Up to eight reads are outstanding, each with its own ID, and their data may interleave.
+- A write is one burst of 17 beats (``AWLEN`` = 16) with ``AWID`` = 0 and full strobes. At most one write is outstanding. Write data may be offered before, with or after its address.
+- Every valid output holds its payload stable until its ready, and ``m_axi_rready`` and ``m_axi_bready`` may be low for any number of cycles.
+- An R beat or B response whose ID has no outstanding transaction is accepted and dropped.
 
 Requests that meet
 ------------------
@@ -590,3 +595,13 @@ Requests that meet
      - the request was retired, so the packet is dropped as above
    * - sense beats before the reset flush has ended
      - dropped as above
+   * - two lookups of one entry while its fill is in flight
+     - one DRAM read, both answered from it
+   * - a lookup of an entry whose learner write-back has not had its response
+     - the lookup waits for the response and sees the written entry, or misses after an error response
+   * - two learning jobs on one codeword
+     - the learner updates the entry for one and then for the other, in the order their output packets ended
+   * - a defect lookup whose job ends before its result
+     - the result is ignored and the slot's next job never sees its mask
+   * - reset with DRAM reads or a write outstanding
+     - the transactions are abandoned, and responses that arrive after reset are accepted and dropped

@@ -94,7 +94,7 @@ Slots
 ~~~~~
 
 1. The job at the head of the queue is taken when a slot is free and the reset flush has ended. It gets the lowest-numbered free slot. A job taken never waits for another job.
-2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The number wraps from 63 to 0. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted. With a defect-map cache, the scheduler also issues a defect lookup for the job's key, tagged with the same identifier, and prefetch lookups for queued jobs that have no slot yet.
+2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The number wraps from 63 to 0. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted. Defect lookups and prefetches are given under Mask step.
 3. The receiver fills the slot's planes. On the first read of a job it also counts the zero bits of H. A first read that ends without error and counts at most ``ERASED_THRESHOLD`` zero bits completes the job as erased, without a decode. Its completion reports the first step and 0 iterations.
 4. A read that ends with an error (truncated, overrun, timeout) completes the job with that status. The slot is freed after the status packet.
 5. When the read has ended, and for the mask step when the M plane is built, the slot is ready. Ready slots are dispatched to the decoder in the order they became ready.
@@ -109,11 +109,15 @@ Mask step
 
 The mask step decodes this job's own 3-bit planes with the stuck-cell mask of the codeword. Nothing left in a slot by an earlier job is ever used.
 
-- A job that reaches the mask step from the 3-bit step reuses that read. A job that starts at the mask step first issues a 3-bit read.
-- When the defect entry is present, passed its checks and holds at least one promoted position, the M plane is built from its promoted positions and the decode applies it.
-- Otherwise the mask step is skipped only when this job has already failed an unmasked decode of the same 3-bit planes. The job then completes as uncorrectable, because the mask step is the last step, and its completion reports step 3 with the iteration count of the 3-bit decode. When the planes have not been decoded yet, they are decoded with the mask off.
+- When a job whose last step is mask-assisted or whose learn enable is set is taken, the scheduler sends a prefetch for its key, so that the entry is usually in the cache before it is needed. A prefetch has no result.
+- When the 3-bit read of a job whose last step is mask-assisted is loaded into the request register, the scheduler sends a lookup for the job's key, tagged with the request's {slot, generation}. This read is either the read of the 3-bit step or the read of a job that starts at the mask step. No later read of the job follows it, so the tag stays current until the job leaves its slot.
+- The lookup is live from then until its result arrives or the job leaves the slot. The cache writes the M plane of a slot only while the lookup with that slot's current generation is live, and the scheduler ignores a result that is not live, so a stale lookup never touches another job's planes (DR8).
+- The result is MASK_BUILT when the entry is present and holds at least one promoted position, and the M plane then holds exactly those positions. It is MASK_NONE when there is no entry or no promoted position, and MASK_BAD when the entry was dropped by its checks or DRAM answered an error. MASK_BAD sets the job's defect-bad flag.
+- A job that fails its 3-bit decode, or whose 3-bit decode fails the CRC-32, moves to the mask step. On MASK_BUILT the slot is ready at once and decodes the same planes with the mask. On MASK_NONE or MASK_BAD the mask step is skipped, because the planes have already failed unmasked, and the job completes as uncorrectable. Its completion reports step 3 with the iteration count of the 3-bit decode. While the result is outstanding the slot waits for it.
+- A job that starts at the mask step first issues a 3-bit read. Its slot is ready when the read has ended and the result has arrived. On MASK_BUILT it decodes with the mask, otherwise it decodes the planes with the mask off, because they have not failed unmasked yet.
+- The mask-applied flag of a completion is set when the job's last decode used the mask.
 
-The defect-map cache is not built in this release, so every lookup behaves as if the entry were absent.
+A hit writes the M plane while the sense stream or the 3-bit decode is still running, so on a hit the mask step starts as soon as the 3-bit planes are ready for it and adds no cycle to the LLR stream. Only a miss can delay the mask step.
 
 Sense receiver
 --------------
@@ -234,7 +238,7 @@ The CRC-32 is the reflected CRC-32 of IEEE 802.3 (polynomial 0x04C11DB7, initial
 Defect map
 ----------
 
-The defect table lives in DRAM. An entry describes one codeword and holds up to 64 stuck-cell slots. The defect-map cache, the mask expander and the learner are not built in this release, and this section specifies what they will do.
+The defect table lives in DRAM. An entry describes one codeword and holds up to 64 stuck-cell slots. The defect-map cache keeps whole entries on chip, builds the M plane of the mask step from them, and writes back the entries that the learner updates. It is the only master of the table, so the cache and the table never disagree.
 
 Entry format
 ~~~~~~~~~~~~
@@ -271,7 +275,7 @@ An entry is 17 beats of 16 bytes at a 512-byte stride. Beat 0 is the header. Bea
      - position, 0 to 36,863
    * - 
      - [16]
-     - stuck value
+     - stuck value, the value the cell reads
    * - 
      - [20:17]
      - hit count, saturating at 15
@@ -279,36 +283,48 @@ An entry is 17 beats of 16 bytes at a 512-byte stride. Beat 0 is the header. Bea
      - [24:21]
      - age, saturating at 15
 
-Other bits are zero. Slots 0 to count-1 are in use, in strictly ascending position, so no position is stored twice. Unused slots are zero. A slot whose hit count has reached ``LEARN_CFG.PROMOTE`` is promoted, and promoted positions are masked.
+Other bits are zero. Slots 0 to count-1 are in use, in strictly ascending position, so no position is stored twice. Unused slots are zero. A slot whose hit count is at least ``LEARN_CFG.PROMOTE`` is promoted, and promoted positions are masked.
 
 The CRC-16 is CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR) over the 272 bytes of the entry in address order, with the CRC field taken as zero.
 
-An entry sits at ``DEFECT_BASE`` + 512 index. With h = key ^ (key >> 10) ^ (key >> 20) on the 30-bit key, index is the low ``DEFECT_SIZE`` bits of h, so no divide is needed.
+An entry sits at ``DEFECT_BASE`` + 512 index, modulo 2^40. With h = key ^ (key >> 10) ^ (key >> 20) on the 30-bit key, index is the low ``DEFECT_SIZE`` bits of h (all 20 low bits of h for sizes of 20 and above), so no divide is needed. Two keys can share an entry. The entry then belongs to the key in its header, and the other key has no entry until the learner writes one for it over the first.
 
 Lookup outcome
 ~~~~~~~~~~~~~~
 
-- A header whose valid bit is clear, or whose key differs, means the codeword has no entry.
-- An entry is applied only when its CRC-16 matches and it is well formed (slot count at most 64, used slots in strictly ascending position under 36,864, next scan column under 144). Otherwise it is dropped, ``DEFECT_BAD`` counts it and the job's defect-bad flag is set. An AXI error response is treated the same way.
-- Every lookup and its result carry the requesting slot's {slot, generation}. The mask expander and the ready logic discard a result whose generation is stale, while the fill itself still completes into the cache.
+The outcome for a key is decided on the entry at the key's address.
+
+- A header whose valid bit is clear means the codeword has no entry. No other check is made, so a table cleared to zero holds no entries.
+- A header whose valid bit is set is checked: the CRC-16 matches, the slot count is at most 64, the used slots are in strictly ascending position under 36,864 and the next scan column is under 144. An entry that fails is dropped, never applied, and ``DEFECT_BAD`` counts it. A read burst with any beat not OKAY is dropped and counted the same way.
+- An entry that passes and whose key equals the lookup's key is present. One that holds another key means no entry for this key.
 
 Cache
 ~~~~~
 
-The cache holds 4 ways by 16 sets of whole entries, indexed by the low 4 bits of the entry index, with tags and state in flops and data in a RAM. A miss allocates a line and one of 8 miss-status registers at once, and the AXI read ID is the register number. Fill beats go straight into the line, because read data of different IDs may interleave. A lookup that matches a pending miss waits on it, so no key is fetched twice. Lines that are filling, being read, awaiting a write response, or held by the learner are pinned and never replaced. A set with every way pinned makes a new miss wait.
+The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM address of its entry, and the set is address bits [12:9], the low four bits of the entry's index when the base is aligned to 8 KiB. Tags and line state sit in flops and the entry beats in a RAM. Because lines follow addresses, two keys that share an entry share its line, and a change of ``DEFECT_BASE`` or ``DEFECT_SIZE`` only changes which lines are used.
 
-On a hit the mask expander streams the line's promoted positions into the slot's M plane, column by column in ascending order, while the sense stream is still arriving. A hit therefore adds no cycle to the LLR stream. Only a miss can delay the mask step.
+- A lookup whose address has a valid line hits. One whose address has a fill in flight waits on that fill, so no entry is fetched twice, and counts as a hit. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
+- Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD or ENTRY_BAD.
+- A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch in that case is dropped instead, so a prefetch never holds up a lookup.
+- The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
+
+Mask expander
+~~~~~~~~~~~~~
+
+For a live lookup whose entry is present, the expander reads the line and streams its promoted positions into the slot's M plane. It writes all 144 words of the plane in ascending column order, each with the lanes of the promoted positions of its column set and every other lane clear. A slot that is not promoted is never masked. The expander stops writing as soon as the lookup stops being live, and the result (MASK_BUILT, or MASK_NONE when no slot is promoted) is reported after the last word has been written. Results of lookups that went stale are still reported, and the scheduler ignores them.
 
 Learner
 ~~~~~~~
 
-The learner runs after the output packet of a job that completed OK with learning enabled and at least two reads. It scans the slot and takes as evidence every position where all reads agreed (D clear), the read bit H differs from X, and, when soft planes exist, the mapper gives that read a magnitude of at least ``LEARN_CFG.RELIABILITY``. Evidence at positions already in the entry is always taken. New positions are capped at 64 a job, taken in scan order from the entry's next scan column, which advances by one column every job.
+The learner runs after the output packet of a job that completed OK with learning enabled and at least two reads, and before its completion entry is pushed. A job completes OK only when its decode met the syndrome rule and the CRC-32 passed, so an entry is written only from such a codeword and a miscorrection can never poison the map. The learner serves one job at a time, so two jobs on one codeword update the entry in turn.
 
-- A same-direction hit increments the count and clears the age. An error in the opposite direction resets the slot to the new stuck value with count 1.
-- A correct read never counts against a slot, because a stuck cell can match the written data. An unpromoted slot without evidence ages by one and is dropped at ``LEARN_CFG.AGE_LIMIT``. Promoted slots never age.
-- When more than 64 slots remain, the survivors are chosen by promoted first, then higher count, then younger, then lower position. The overflow count grows by the number dropped.
-
-The learner looks up the entry through the cache, waiting on any fetch in flight, and pins the line from the lookup until the write response or until the update is abandoned. It builds the new entry in a private buffer. To commit, it waits until the line has no reader, marks it as being written so that new lookups wait, writes it and writes the entry back to DRAM. A write response error invalidates the line and counts in ``LEARN_ERRORS``. An entry is written only from a codeword whose syndrome is zero and whose CRC-32 passed, so a miscorrection can never poison the map. The learner serves one job at a time, so two jobs on one codeword update the entry in turn.
+1. It looks up the key through the cache, waiting on any fetch in flight, and the cache pins the line from the lookup until the write response or until the update is abandoned. When the entry is bad the update is abandoned. When it is absent, the learner starts from an empty entry with next scan column 0.
+2. It scans the slot's planes column by column, starting at the entry's next scan column c0 and wrapping through all 144 columns. A position is evidence when D is clear (every read of the job agreed), the latest read's H differs from X, and, when the latest read was soft, the mapper's table for the job's page type and that read mode gives the position's index a magnitude of at least ``LEARN_CFG.RELIABILITY``. After a hard read every position that meets the first two conditions is evidence.
+3. Each used slot of the entry is updated. With evidence at its position and H equal to its stuck value, the count grows by one (saturating) and the age is cleared. With evidence and H different, the slot takes H as its stuck value with count 1 and age 0. Without evidence a promoted slot is unchanged, and an unpromoted slot ages by one (saturating) and is dropped when its age reaches ``LEARN_CFG.AGE_LIMIT``. A correct read never counts against a slot, because a stuck cell can match the written data.
+4. Evidence at positions that are not in the entry gives new slots with stuck value H, count 1 and age 0. At most 64 are taken a job, the first in scan order from c0.
+5. When more than 64 slots remain, the survivors are chosen by promoted first, then higher count, then lower age, then lower position. The overflow count grows by the number dropped here, saturating. Slots dropped for age are not counted.
+6. The new entry holds the key, the valid bit, the survivors in ascending position, the overflow count and next scan column (c0 + 1) mod 144, with its CRC-16. An absent entry that gains no slot is not written, and the update is abandoned.
+7. To commit, the cache waits until no reader holds the line, then writes the new beats into it and writes the entry back to DRAM with one burst of 17 beats. From the first beat written into the line until the write response, lookups of the line wait. An OKAY response counts in ``LEARN_COMMITS`` and sets the job's learned flag. An error response invalidates the line, counts in ``LEARN_ERRORS`` and leaves the flag clear.
 
 Reset
 -----

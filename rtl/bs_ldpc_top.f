@@ -1,6 +1,7 @@
 rtl/bs_pkg.sv
 rtl/bs_dec_pkg.sv
 rtl/bs_sched_pkg.sv
+rtl/bs_defect_pkg.sv
 rtl/bs_slot_if.sv
 rtl/bs_dec_if.sv
 rtl/bs_matrix_if.sv
@@ -8,6 +9,10 @@ rtl/bs_job_if.sv
 rtl/bs_rx_if.sv
 rtl/bs_drain_if.sv
 rtl/bs_sense_req_if.sv
+rtl/bs_defect_if.sv
+rtl/bs_learn_if.sv
+rtl/bs_learn_job_if.sv
+rtl/bs_axi_if.sv
 rtl/macros/bs_fakeram_model.sv
 rtl/macros/bs_fakeregfile_model.sv
 rtl/macros/fakeram7_256x256.sv
@@ -39,5 +44,6 @@ rtl/bs_popcount.sv
 rtl/bs_sense_rx.sv
 rtl/bs_slot_buffer.sv
 rtl/bs_crc32_128.sv
+rtl/bs_crc16_128.sv
 rtl/bs_output_formatter.sv
 rtl/bs_ldpc_top.sv
