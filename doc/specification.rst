@@ -308,6 +308,8 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 - A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch in that case is dropped instead, so a prefetch never holds up a lookup.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
+Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that waits on a fill or a write-back, that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. Every event that changes line state (the last beat of a fill, a write response, the end of a read, the start of a commit, an abandon) takes effect in the cycle it happens, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle.
+
 Mask expander
 ~~~~~~~~~~~~~
 
