@@ -507,7 +507,7 @@ Every job sends one packet with ``m_out_tid`` equal to its tag, after which its 
 - An erased job sends 256 beats of all ones and a status beat.
 - Any other job sends the status beat alone.
 
-Data beat b holds bytes 16b to 16b+15 of the information block, byte i of the beat in ``m_out_tdata[8i+7:8i]``. The information block is the 4,092 user bytes followed by their CRC-32, and bit k of byte i is codeword position 8i + k. The status beat has ``m_out_tuser`` and ``m_out_tlast`` set, ``m_out_tdata[31:0]`` equal to the completion entry, ``m_out_tdata[61:32]`` equal to the job key and the rest zero. Data beats have ``m_out_tuser`` and ``m_out_tlast`` clear.
+Data beat b holds bytes 16b to 16b+15 of the information block, byte i of the beat in ``m_out_tdata[8i+7:8i]``. The information block is the 4,092 user bytes followed by their CRC-32, and bit k of byte i is codeword position 8i + k. The status beat has ``m_out_tuser`` and ``m_out_tlast`` set, ``m_out_tdata[31:0]`` equal to the completion entry with the learned flag clear (the learner runs after the packet, so only the completion entry carries that flag), ``m_out_tdata[61:32]`` equal to the job key and the rest zero. Data beats have ``m_out_tuser`` and ``m_out_tlast`` clear.
 
 DRAM port
 ---------
@@ -560,7 +560,7 @@ The entry format is in the specification, section Defect map. Every transaction 
 - A read is one burst of 17 beats (``ARLEN`` = 16) at the entry's address, with ``ARID`` equal to the number of the miss-status register, 0 to 7. Up to eight reads are outstanding, each with its own ID, and their data may interleave.
 - A write is one burst of 17 beats (``AWLEN`` = 16) with ``AWID`` = 0 and full strobes. At most one write is outstanding. Write data may be offered before, with or after its address.
 - Every valid output holds its payload stable until its ready, and ``m_axi_rready`` and ``m_axi_bready`` may be low for any number of cycles.
-- An R beat or B response whose ID has no outstanding transaction is accepted and dropped.
+- An R beat or B response whose ID has no outstanding transaction is accepted and dropped. The block relies on the AXI4 reset rule: a transaction cut by a reset of the block must have ended at the slave before the block issues a new transaction with the same ID, and a write cut by a reset lands before reset ends or never.
 
 Requests that meet
 ------------------

@@ -102,7 +102,7 @@ Slots
 7. A decode failure moves the job to the next step, whose read reuses the slot. After a failure in the last step the job completes as uncorrectable.
 8. After the output packet of a job has been sent, its completion entry is pushed. A full completion queue holds the slot until there is room. The slot is then free.
 
-Slots that wait for the output formatter are served in the order they asked, lowest slot first among those that asked in the same cycle. The CRC check and the data packet are two requests, so after a passing check the slot queues again behind slots that asked meanwhile. Completion entries are pushed in the order the output packets finished. The learner, once built, runs after the output packet of a job that completed OK and before its completion entry is pushed.
+Slots that wait for the output formatter are served in the order they asked, lowest slot first among those that asked in the same cycle. The CRC check and the data packet are two requests, so after a passing check the slot queues again behind slots that asked meanwhile. Completion entries are pushed in the order the output packets finished. The learner runs after the output packet of a job that completed OK and before its completion entry is pushed, so while it runs the completion entries of jobs whose packets ended later wait behind it.
 
 Mask step
 ~~~~~~~~~
@@ -111,7 +111,8 @@ The mask step decodes this job's own 3-bit planes with the stuck-cell mask of th
 
 - When a job whose last step is mask-assisted or whose learn enable is set is taken, the scheduler sends a prefetch for its key, so that the entry is usually in the cache before it is needed. A prefetch has no result.
 - When the 3-bit read of a job whose last step is mask-assisted is loaded into the request register, the scheduler sends a lookup for the job's key, tagged with the request's {slot, generation}. This read is either the read of the 3-bit step or the read of a job that starts at the mask step. No later read of the job follows it, so the tag stays current until the job leaves its slot.
-- The lookup is live from then until its result arrives or the job leaves the slot. The cache writes the M plane of a slot only while the lookup with that slot's current generation is live, and the scheduler ignores a result that is not live, so a stale lookup never touches another job's planes (DR8).
+- A slot sends no lookup while the result of an earlier lookup of that slot is still to come, so the cache never holds two lookups of one slot and a generation that has wrapped cannot match a stale lookup. The job's read goes ahead, and only its lookup waits.
+- The lookup is live from then until its result arrives or the job leaves the slot. The cache writes the M plane of a slot only while the lookup with that slot's current generation is live, judged on the live bit of the same cycle, and the scheduler ignores a result that is not live, including one presented in the cycle its job leaves the slot, so a stale lookup never touches another job's planes (DR8).
 - The result is MASK_BUILT when the entry is present and holds at least one promoted position, and the M plane then holds exactly those positions. It is MASK_NONE when there is no entry or no promoted position, and MASK_BAD when the entry was dropped by its checks or DRAM answered an error. MASK_BAD sets the job's defect-bad flag.
 - A job that fails its 3-bit decode, or whose 3-bit decode fails the CRC-32, moves to the mask step. On MASK_BUILT the slot is ready at once and decodes the same planes with the mask. On MASK_NONE or MASK_BAD the mask step is skipped, because the planes have already failed unmasked, and the job completes as uncorrectable. Its completion reports step 3 with the iteration count of the 3-bit decode. While the result is outstanding the slot waits for it.
 - A job that starts at the mask step first issues a 3-bit read. Its slot is ready when the read has ended and the result has arrived. On MASK_BUILT it decodes with the mask, otherwise it decodes the planes with the mask off, because they have not failed unmasked yet.
@@ -305,7 +306,8 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 
 - A lookup whose address has a valid line hits. One whose address has a fill in flight waits on that fill, so no entry is fetched twice, and counts as a hit. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
 - Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD or ENTRY_BAD.
-- A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch in that case is dropped instead, so a prefetch never holds up a lookup.
+- A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight or a write-back in progress completes at once and counts as a hit, and one that would have to wait for a way or a register is dropped.
+- A fill keeps the owner of its miss (a scheduler lookup or the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
 Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that waits on a fill or a write-back, that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. Every event that changes line state (the last beat of a fill, a write response, the end of a read, the start of a commit, an abandon) takes effect in the cycle it happens, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle.
@@ -320,9 +322,9 @@ Learner
 
 The learner runs after the output packet of a job that completed OK with learning enabled and at least two reads, and before its completion entry is pushed. A job completes OK only when its decode met the syndrome rule and the CRC-32 passed, so an entry is written only from such a codeword and a miscorrection can never poison the map. The learner serves one job at a time, so two jobs on one codeword update the entry in turn.
 
-1. It looks up the key through the cache, waiting on any fetch in flight, and the cache pins the line from the lookup until the write response or until the update is abandoned. When the entry is bad the update is abandoned. When it is absent, the learner starts from an empty entry with next scan column 0.
+1. It looks up the key through the cache, waiting on any fetch in flight, and the cache pins the line from the lookup until the write response or until the update is abandoned. When the entry is bad the update is abandoned. ``DEFECT_BAD`` counts the dropped fill as for any lookup, but the job's defect-bad flag reports only the lookup of the mask step. When it is absent, the learner starts from an empty entry with next scan column 0.
 2. It scans the slot's planes column by column, starting at the entry's next scan column c0 and wrapping through all 144 columns. A position is evidence when D is clear (every read of the job agreed), the latest read's H differs from X, and, when the latest read was soft, the mapper's table for the job's page type and that read mode gives the position's index a magnitude of at least ``LEARN_CFG.RELIABILITY``. After a hard read every position that meets the first two conditions is evidence.
-3. Each used slot of the entry is updated. With evidence at its position and H equal to its stuck value, the count grows by one (saturating) and the age is cleared. With evidence and H different, the slot takes H as its stuck value with count 1 and age 0. Without evidence a promoted slot is unchanged, and an unpromoted slot ages by one (saturating) and is dropped when its age reaches ``LEARN_CFG.AGE_LIMIT``. A correct read never counts against a slot, because a stuck cell can match the written data.
+3. Each used slot of the entry is updated. With evidence at its position and H equal to its stuck value, the count grows by one (saturating) and the age is cleared. With evidence and H different, the slot takes H as its stuck value with count 1 and age 0. Without evidence a promoted slot is unchanged, and an unpromoted slot ages by one (saturating) and is dropped when its new age is at least ``LEARN_CFG.AGE_LIMIT``, so a limit of 0 drops it at once. A ``PROMOTE`` of 0 promotes every slot. A correct read never counts against a slot, because a stuck cell can match the written data.
 4. Evidence at positions that are not in the entry gives new slots with stuck value H, count 1 and age 0. At most 64 are taken a job, the first in scan order from c0.
 5. When more than 64 slots remain, the survivors are chosen by promoted first, then higher count, then lower age, then lower position. The overflow count grows by the number dropped here, saturating. Slots dropped for age are not counted.
 6. The new entry holds the key, the valid bit, the survivors in ascending position, the overflow count and next scan column (c0 + 1) mod 144, with its CRC-16. An absent entry that gains no slot is not written, and the update is abandoned.
