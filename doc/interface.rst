@@ -603,5 +603,7 @@ Requests that meet
      - the learner updates the entry for one and then for the other, in the order their output packets ended
    * - a defect lookup whose job ends before its result
      - the result is ignored and the slot's next job never sees its mask
+   * - a MASK_BAD result of a job that no longer needs it (its 3-bit decode passed, or its read ended in error)
+     - the defect-bad flag is set when the result arrived before the job's status beat, the order is free
    * - reset with DRAM reads or a write outstanding
      - the transactions are abandoned, and responses that arrive after reset are accepted and dropped
