@@ -336,10 +336,10 @@ Every statistic counts events and saturates at 2^32-1, one event per cycle at mo
      - sense packets dropped for their identifier
    * - 11
      - ``DEFECT_BAD``
-     - defect entries dropped and DRAM error responses
+     - fills dropped because the entry failed its checks or a read beat was not OKAY, one count a fill (learner write errors count in ``LEARN_ERRORS`` only)
    * - 12
      - ``DEFECT_HITS``
-     - lookups and prefetches that found their entry in the cache or a fill of it in flight
+     - lookups and prefetches whose entry address had a valid line, or a fill or write-back in flight, whatever key the entry holds
    * - 13
      - ``DEFECT_MISSES``
      - lookups and prefetches that issued a DRAM read
@@ -460,7 +460,7 @@ Each job produces exactly one completion entry, pushed after its output packet h
      - the learner updated the codeword's defect entry
    * - [23]
      - defect bad
-     - the job's defect entry was dropped or DRAM answered an error
+     - the lookup of the job's mask step found its entry dropped or DRAM answered an error
    * - [31:24]
      - reserved
      - zero
@@ -560,7 +560,7 @@ The entry format is in the specification, section Defect map. Every transaction 
 - A read is one burst of 17 beats (``ARLEN`` = 16) at the entry's address, with ``ARID`` equal to the number of the miss-status register, 0 to 7. Up to eight reads are outstanding, each with its own ID, and their data may interleave.
 - A write is one burst of 17 beats (``AWLEN`` = 16) with ``AWID`` = 0 and full strobes. At most one write is outstanding. Write data may be offered before, with or after its address.
 - Every valid output holds its payload stable until its ready, and ``m_axi_rready`` and ``m_axi_bready`` may be low for any number of cycles.
-- An R beat or B response whose ID has no outstanding transaction is accepted and dropped. The block relies on the AXI4 reset rule: a transaction cut by a reset of the block must have ended at the slave before the block issues a new transaction with the same ID, and a write cut by a reset lands before reset ends or never.
+- The AXI4 reset is global: the interconnect and the DRAM slave must be reset together with the block, so no transaction survives a reset. Write data carries no ID, so a write burst cut by a reset could not be told from a new one. An R beat or B response whose ID has no outstanding transaction is still accepted and dropped.
 
 Requests that meet
 ------------------
@@ -602,8 +602,18 @@ Requests that meet
    * - two learning jobs on one codeword
      - the learner updates the entry for one and then for the other, in the order their output packets ended
    * - a defect lookup whose job ends before its result
-     - the result is ignored and the slot's next job never sees its mask
-   * - a MASK_BAD result of a job that no longer needs it (its 3-bit decode passed, or its read ended in error)
+     - the lookup is dropped, no result is reported, and the slot's next job never sees its mask
+   * - a MASK_BAD result of a job whose 3-bit decode passed while the lookup was still live
      - the defect-bad flag is set when the result arrived before the job's status beat, the order is free
+   * - a lookup while the learner holds the line and has not started its commit
+     - the lookup sees the old entry
+   * - a prefetch of an entry whose fill or write-back is in flight
+     - counted as a hit, no DRAM read
+   * - a lookup in the cycle the last beat of its entry's fill arrives
+     - answered from that fill, no second read
+   * - two keys whose entries share one table address
+     - one line serves both, the entry belongs to the key in its header
+   * - a read of an entry whose write-back has not had its response
+     - never issued, the lookup joins the write-back
    * - reset with DRAM reads or a write outstanding
      - the transactions are abandoned, and responses that arrive after reset are accepted and dropped

@@ -111,14 +111,13 @@ The mask step decodes this job's own 3-bit planes with the stuck-cell mask of th
 
 - When a job whose last step is mask-assisted or whose learn enable is set is taken, the scheduler sends a prefetch for its key, so that the entry is usually in the cache before it is needed. A prefetch has no result.
 - When the 3-bit read of a job whose last step is mask-assisted is loaded into the request register, the scheduler sends a lookup for the job's key, tagged with the request's {slot, generation}. This read is either the read of the 3-bit step or the read of a job that starts at the mask step. No later read of the job follows it, so the tag stays current until the job leaves its slot.
-- A slot sends no lookup while the result of an earlier lookup of that slot is still to come, so the cache never holds two lookups of one slot and a generation that has wrapped cannot match a stale lookup. The job's read goes ahead, and only its lookup waits.
-- The lookup is live from then until its result arrives or the job leaves the slot. The cache writes the M plane of a slot only while the lookup with that slot's current generation is live, judged on the live bit of the same cycle, and the scheduler ignores a result that is not live, including one presented in the cycle its job leaves the slot, so a stale lookup never touches another job's planes (DR8).
-- The result is MASK_BUILT when the entry is present and holds at least one promoted position, and the M plane then holds exactly those positions. It is MASK_NONE when there is no entry or no promoted position, and MASK_BAD when the entry was dropped by its checks or DRAM answered an error. MASK_BAD sets the job's defect-bad flag.
+- The lookup is live from then until its result arrives or the job leaves the slot. The cache drops every lookup it holds for a slot, wherever it waits, in any cycle in which that slot's live bit is low, and reports nothing for it. A slot's live bit is low for at least one cycle between two jobs, so the cache never holds two lookups of one slot and a generation that has wrapped cannot match a stale lookup. The cache writes the M plane of a slot only while the lookup with that slot's current generation is live, judged on the live bit of the same cycle, and the scheduler ignores a result presented in the cycle its job leaves the slot, so a stale lookup never touches another job's planes (DR8).
+- The result is MASK_BUILT when the entry is present and holds at least one promoted position among its used slots, and the M plane then holds exactly those positions. It is MASK_NONE when there is no entry or no promoted position, and MASK_BAD when the entry was dropped by its checks or DRAM answered an error. MASK_BAD sets the job's defect-bad flag.
 - A job that fails its 3-bit decode, or whose 3-bit decode fails the CRC-32, moves to the mask step. On MASK_BUILT the slot is ready at once and decodes the same planes with the mask. On MASK_NONE or MASK_BAD the mask step is skipped, because the planes have already failed unmasked, and the job completes as uncorrectable. Its completion reports step 3 with the iteration count of the 3-bit decode. While the result is outstanding the slot waits for it.
 - A job that starts at the mask step first issues a 3-bit read. Its slot is ready when the read has ended and the result has arrived. On MASK_BUILT it decodes with the mask, otherwise it decodes the planes with the mask off, because they have not failed unmasked yet.
 - The mask-applied flag of a completion is set when the job's last decode used the mask.
 
-A hit writes the M plane while the sense stream or the 3-bit decode is still running, so on a hit the mask step starts as soon as the 3-bit planes are ready for it and adds no cycle to the LLR stream. Only a miss can delay the mask step.
+A hit writes the M plane while the sense stream or the 3-bit decode is still running, so on a hit the mask step starts as soon as the 3-bit planes are ready for it and adds no cycle to the LLR stream. Only a miss, a lookup that joins a fill or a write-back in flight, or, behind a lookup that waits for a way or a register, a later lookup can delay the mask step.
 
 Sense receiver
 --------------
@@ -284,7 +283,7 @@ An entry is 17 beats of 16 bytes at a 512-byte stride. Beat 0 is the header. Bea
      - [24:21]
      - age, saturating at 15
 
-Other bits are zero. Slots 0 to count-1 are in use, in strictly ascending position, so no position is stored twice. Unused slots are zero. A slot whose hit count is at least ``LEARN_CFG.PROMOTE`` is promoted, and promoted positions are masked.
+Other bits are zero. Slots 0 to count-1 are in use, in strictly ascending position, so no position is stored twice. Unused slots are zero and are never promoted or masked. A used slot whose hit count is at least ``LEARN_CFG.PROMOTE`` is promoted, and promoted positions are masked.
 
 The CRC-16 is CRC-16/CCITT-FALSE (polynomial 0x1021, initial value 0xFFFF, no reflection, no final XOR) over the 272 bytes of the entry in address order, with the CRC field taken as zero.
 
@@ -304,18 +303,18 @@ Cache
 
 The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM address of its entry, and the set is address bits [12:9], the low four bits of the entry's index when the base is aligned to 8 KiB. Tags and line state sit in flops and the entry beats in a RAM. Because lines follow addresses, two keys that share an entry share its line, and a change of ``DEFECT_BASE`` or ``DEFECT_SIZE`` only changes which lines are used.
 
-- A lookup whose address has a valid line hits. One whose address has a fill in flight waits on that fill, so no entry is fetched twice, and counts as a hit. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
+- A lookup whose address has a valid line hits. One whose address has a fill in flight, or a write-back waiting for its response, joins that transaction and leaves the tag stage, so no entry is fetched twice and a later hit is not held up. It counts as a hit. Each miss-status register and the write-back keep a set of joined owners (the three slots and the learner), and are answered in turn when the transaction ends. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
 - Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD or ENTRY_BAD.
-- A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight or a write-back in progress completes at once and counts as a hit, and one that would have to wait for a way or a register is dropped.
-- A fill keeps the owner of its miss (a scheduler lookup or the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
+- A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight or a write-back in progress completes at once and counts as a hit, and one that would have to wait for a way or a register, or that the address stage cannot take in its cycle, is dropped and not counted. When both are offered, the learner's lookup goes first, then a scheduler lookup, then a prefetch.
+- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A commit of the line starts only after every waiting owner has been served. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
-Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that waits on a fill or a write-back, that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. Every event that changes line state (the last beat of a fill, a write response, the end of a read, the start of a commit, an abandon) takes effect in the cycle it happens, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle.
+Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill or a write-back leaves the tag stage at once. Every event that changes line state (the last beat of a fill, a write response, the end of a read, the start of a commit, an abandon) takes effect in the cycle it happens, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle.
 
 Mask expander
 ~~~~~~~~~~~~~
 
-For a live lookup whose entry is present, the expander reads the line and streams its promoted positions into the slot's M plane. It writes all 144 words of the plane in ascending column order, each with the lanes of the promoted positions of its column set and every other lane clear. A slot that is not promoted is never masked. The expander stops writing as soon as the lookup stops being live, and the result (MASK_BUILT, or MASK_NONE when no slot is promoted) is reported after the last word has been written. Results of lookups that went stale are still reported, and the scheduler ignores them.
+For a live lookup whose entry is present, the expander reads the line and streams its promoted positions into the slot's M plane. It writes all 144 words of the plane in ascending column order, each with the lanes of the promoted positions of its column set and every other lane clear. A slot that is not promoted is never masked. The expander stops writing as soon as the lookup stops being live and then reports nothing. Otherwise the result (MASK_BUILT, or MASK_NONE when no used slot is promoted) is reported after the last word has been written.
 
 Learner
 ~~~~~~~
