@@ -218,6 +218,25 @@ The result is exactly that of processing the layer passes one after another as a
 - Frame switch: the layer pass in progress finishes issuing, then the next frame starts. Passes issued after the ending pass still drain through the back end without writing X. First-touch reads of the next frame obey the scoreboard too, which keeps the write order of every column.
 - The result of a frame (slot, success, iterations) is reported only after every X write of that frame has been done.
 
+Hazard timing
+^^^^^^^^^^^^^
+
+Cycles are counted at the issue stage, and an edge issues in the cycle it leaves the head of the fetch queue. For a layer pass of d edges whose last edge issues in cycle L, the edge at position p writes its sign in cycle L + 9 + p and its APP value and X bit in cycle L + 12 + p, whenever its own issue happened. Its column is marked from the cycle after its issue up to cycle L + 11 + p, so a later edge of that column can issue from cycle L + 12 + p. For example, when two consecutive passes share a column at positions p and p', and nothing else holds the second pass, its edge waits 11 + p - p' cycles when that is positive. The pass's record is written in cycles L + 9 to L + 12, and its decision under Termination is taken in cycle L + d + 11.
+
+An edge at the head of the queue issues unless one of these holds it:
+
+- its column is marked
+- it is the last edge of a pass, and fewer than d cycles have passed since the last edge of the pass before it issued, d being the edge count of that pass. This also holds across a frame switch.
+- it is the first edge of a pass of iteration 1 or later, and the pass's record has not been loaded. The record of pass t + 1 is read from the record RAM in the first four cycles from F + 3 in which the RAM is not written, where F is the cycle in which the first edge of pass t issued. The first edge of pass t + 1 can issue from the cycle after the fourth read.
+
+``STALL_CYCLES`` counts every cycle in which a running frame has an edge at the head of the queue and does not issue it, except the cycle in which the frame stops. A cycle without an edge at the head is not a stall. The queue supplies one edge a cycle except in these cases:
+
+- A start accepted in cycle D while the decoder is idle loads the frame in cycle D + 1, and its first edge is at the head in cycle D + 4.
+- In the first frame after the decoder was idle, the queue learns the number of edges. When the edge that closes layer 15 issues in cycle X, the next edge is at the head in cycle X + 3.
+- When a frame stops early with another frame waiting, the queue is fetched again from edge 0, unless the next pass of the stopped frame was of layer 0. The new frame's first edge is then at the head in cycle S + 3, and otherwise in S + 1, where S is the cycle in which the frame stops.
+
+A frame at its limit stops with the issue of the last edge of its last pass, and a waiting frame is loaded in that cycle, so its first edge can issue in the next cycle. A frame that ends early, on the decision of pass t taken in cycle L + d + 11, stops in the first cycle from L + d + 12 in which no pass of it is partly issued. Passes whose first edge issued by cycle L + d + 11 are issued whole, and no later pass is. A waiting frame is loaded in the cycle the old frame stops. The new frame's edges obey the marks left by the passes still draining, but no record wait applies until its pass 16.
+
 Budget
 ~~~~~~
 
