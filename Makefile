@@ -48,13 +48,14 @@ UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
-	coverage fer formal pnr model tool-versions tool-commands clean
+	coverage fer fer-rules formal pnr model tool-versions tool-commands clean
 
 help:
 	@echo "make lint elab test    checks run in CI"
 	@echo "make format            formats every SystemVerilog file in place"
 	@echo "make coverage          line and branch coverage of the test list in Verilator"
 	@echo "make fer               RTL frame failures against the floating-point reference"
+	@echo "make fer-rules         check-node rules in floating and fixed point (FER_SEED, default 7001)"
 	@echo "make synth             synthesis of SYNTH_TOP (default $(SYNTH_TOP)) into $(BUILD)/synth"
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
@@ -159,6 +160,11 @@ FER_INPUTS := dv/fer/study.py dv/fer/channel.py dv/fer/bp_float.py dv/fer/minsum
 
 $(FER_DIR)/frames_settings.txt: $(FER_INPUTS)
 	$(PYTHON) dv/fer/study.py --frames
+
+FER_SEED ?= 7001
+
+fer-rules:
+	$(PYTHON) dv/fer/rules.py --float --fixed --seed $(FER_SEED) --jobs 2
 
 fer: $(FER_DIR)/frames_settings.txt $(CODE_POOL)
 	rm -f $(FER_DIR)/rtl_results.txt
