@@ -121,9 +121,9 @@ Region LLRs and tables
 
 The floating-point reference is fed the exact LLR of each region, ln P(region | 0) - ln P(region | 1), where P(region | b) averages the Gaussian probability of the region over the N/2 levels that store b. The values are limited to +-40.
 
-The RTL tables hold the same LLRs multiplied by a scale factor, rounded to the nearest integer (ties away from zero) and clamped to [-7, 7]. ``dv/tests/cases/llr_tables.hex`` holds the TLC tables at the operating point with scale 1.5. It has 12 lines of 8 hex digits, line 3 page_type + mode with mode 0 for hard, 1 for 2-bit and 2 for 3-bit. Entry i (the table index) is in bits 4i+3 to 4i, two's complement, and unused entries are zero. TLC has no top page, so page type 3 holds a copy of the upper page tables.
+The decoder takes a 4-bit channel value n and enters it into the APP companded, as E(n) = 0, 1, 2, 3, 5, 7, 10 or 14 for n = 0 to 7 (specification, section Decoder). The RTL tables hold, for each region, the channel value whose E lies nearest to 1.375 times the region's LLR, the smaller one on a tie, so one APP LSB is worth about 0.73 LLR units. ``dv/tests/cases/llr_tables.hex`` holds the TLC tables at the operating point, written by ``dv/fer/study.py --tables``. It has 12 lines of 8 hex digits, line 3 page_type + mode with mode 0 for hard, 1 for 2-bit and 2 for 3-bit. Entry i (the table index) is in bits 4i+3 to 4i, two's complement, and unused entries are zero. TLC has no top page, so page type 3 holds a copy of the upper page tables.
 
-.. list-table:: Tables at w = 3.46, scale 1.5
+.. list-table:: Tables at w = 3.46, companded
    :header-rows: 1
 
    * - Page
@@ -131,19 +131,19 @@ The RTL tables hold the same LLRs multiplied by a scale factor, rounded to the n
      - 2-bit
      - 3-bit
    * - lower
-     - 7 -7
-     - 7 2 -7 -2
-     - 7 6 3 1 -7 -6 -3 -1
-   * - middle
-     - 6 -6
-     - 7 2 -7 -2
-     - 7 6 3 1 -7 -6 -3 -1
-   * - upper
      - 5 -5
-     - 7 2 -7 -2
-     - 7 5 3 1 -7 -6 -4 -1
+     - 6 2 -6 -2
+     - 6 4 3 1 -6 -4 -3 -1
+   * - middle
+     - 4 -4
+     - 5 2 -5 -2
+     - 6 4 3 1 -6 -4 -3 -1
+   * - upper
+     - 4 -4
+     - 5 2 -5 -2
+     - 5 4 3 1 -6 -4 -3 -1
 
-At the operating point the exact 3-bit LLRs of the middle page are 7.23, 3.70, 2.22 and 0.74 for the four classes with H = 0, and the negatives for H = 1.
+At the operating point the exact 3-bit LLRs of the middle page are 7.23, 3.70, 2.22 and 0.74 for the four classes with H = 0, and the negatives for H = 1. The exact hard LLRs are 4.56, 3.86 and 3.15 (-3.39 for H = 1 on the upper page), and the exact 2-bit LLRs of the middle page 5.96 and 1.42. Only the middle-page 3-bit table was measured, and the other tables follow the same rule without a FER run. The earlier studies below used tables rounded from the LLRs times 1.5 and entered without companding, and they give those tables in their rows.
 
 Code and encoder
 ----------------
@@ -214,7 +214,7 @@ The operating point is w = 3.46 (raw BER 2.07 %), where the reference fails 59 o
 Fixed-point study
 -----------------
 
-At the operating point we ran the decoder arithmetic of the specification (section Decoder) in ``dv/fer/minsum_fixed.py``, with 20 iterations and early termination on, over the offset and the table scale. Rows marked 1,000 used the full frame set, the others screened 100 frames. The reference fails 59 of 1,000 and 6 of 100 of the same frames.
+At the operating point we ran plain offset min-sum, the decoder arithmetic the specification then held, in ``dv/fer/minsum_fixed.py``, with 20 iterations and early termination on, over the offset and the table scale. Rows marked 1,000 used the full frame set, the others screened 100 frames. The reference fails 59 of 1,000 and 6 of 100 of the same frames.
 
 .. list-table:: Fixed-point failures at w = 3.46
    :header-rows: 1
@@ -317,10 +317,10 @@ The offset is counted in channel LLR steps, so an offset near 0.5 (the best offs
 Arithmetic variants
 -------------------
 
-In a second study we kept every format of the specification (4-bit channel LLR, 6-bit APP, check-node magnitudes saturated to 15, offset min-sum, 20 iterations) and the operating point, and varied only what the arithmetic leaves open:
+In a second study we kept every format of the specification of the time (4-bit channel LLR, 6-bit APP, check-node magnitudes saturated to 15, offset min-sum, 20 iterations) and the operating point, and varied only what the arithmetic leaves open:
 
 - the table entries, chosen one by one instead of from one scale factor
-- how the channel LLR enters the APP. The specification takes it as it is. With the shift, one channel LSB is worth two APP LSBs. With companding, channel magnitudes 0 to 7 enter as 0, 1, 2, 3, 5, 7, 10 and 14, and the sign is kept.
+- how the channel LLR enters the APP. The specification then took it as it is. With the shift, one channel LSB is worth two APP LSBs. With companding, channel magnitudes 0 to 7 enter as 0, 1, 2, 3, 5, 7, 10 and 14, and the sign is kept.
 - the offset, which is always counted in APP LSBs
 - a floor of 1 on the offset, so that mag = max(m - offset, min(m, 1)) in steps 2 and 6 of the specification's arithmetic. A nonzero magnitude then never drops to zero.
 
@@ -336,14 +336,14 @@ In a second study we kept every format of the specification (4-bit channel LLR, 
      - Seed 7001
      - Seed 7002
      - Ratio
-   * - specification
+   * - offset min-sum
      - 7 6 3 1
      - 7 6 3 1
      - 1
      - 674
      - 686
      - 10.9
-   * - specification
+   * - offset min-sum
      - 7 4 3 1
      - 7 4 3 1
      - 1
@@ -414,7 +414,7 @@ In a second study we kept every format of the specification (4-bit channel LLR, 
      - 247
      - 3.9
 
-No variant reaches the target of 1.5 times the reference. The best one, companding with the floor, fails 132 of the RTL frames where the target allows 94. The table 7 4 3 1 needs no change to the RTL and brings the failures from 686 to 488. Twenty other tables with the specification's entry were screened on the study frames, and each failed more than three in four of the frames it ran before the screen stopped it.
+No variant reaches the target of 1.5 times the reference. The best one, companding with the floor, fails 132 of the RTL frames where the target allows 94. With plain offset min-sum the table 7 4 3 1 brought the failures from 686 to 488. Twenty other tables with the specification's entry were screened on the study frames, and each failed more than three in four of the frames it ran before the screen stopped it.
 
 Screening runs of a floating-point copy of the layered decoder, which is not kept in the project, show where the margin goes:
 
@@ -453,13 +453,84 @@ We draw these conclusions:
 - Clamping the APP and the magnitudes adds 19 failures at seed 7001 and 39 at seed 7002.
 - Integer channel values cost most. A perturbation of 0.01 removes about two thirds of that loss, so much of it comes from exact ties, where a magnitude equal to the offset gives a message of zero. The floor keeps such messages at 1.
 
-Should the best variant be adopted, the change to the specification's arithmetic is:
+Even the best variant misses the target by a factor of 1.4. The third study keeps its companding and floor and changes the check-node rule.
 
-- Step 1 takes, on the first touch, a_p = sign(L) E(abs(L)) with E = 0, 1, 2, 3, 5, 7, 10, 14 for abs(L) = 0 to 7. A masked LLR of zero still enters as zero.
-- Steps 2 and 6 use mag = max(m - offset, min(m, 1)).
-- The TLC middle-page 3-bit table at the operating point becomes 6 4 3 1 -6 -4 -3 -1, with offset 1.
+Check-node rules
+----------------
 
-The hard and 2-bit tables and the other pages would need new values under companding, and they were not studied. Even this variant misses the target by a factor of 1.4, and we found no way to meet the target within these formats.
+Layered offset min-sum in floating point already fails 1.40 times the reference, so in a third study we first compared check-node rules in floating point, on exact LLRs, with the layered schedule and the termination rule of the specification. ``dv/fer/layered.py`` holds the rules, and ``dv/fer/rules.py`` runs them on the study frames (``make fer-rules``, and ``make fer-rules FER_SEED=7002`` for the RTL frames). It caches the frames under ``build/fer/cache``. The rules were:
+
+- normalized min-sum, where every message is the minimum times a factor
+- a spread correction, where the edges other than idx take an extra offset from a small table indexed by min2 - min1. This is where box-plus differs most from min-sum. With a step of 0.5 LLR units the table 0.45, 0.3, 0.2, 0.1 follows ln(1 + exp(-d)).
+- self-corrected min-sum, where a Q whose sign changed since the last iteration enters the check node as zero. The other edges of the row then get a zero message, while the edge itself still gets the message of the others.
+
+Self-correction needs the old hard decision of Q. We keep the sign product S of every row in the record, so hd(Q_old) = S ^ sgn(e, r), and S counts the true sign of an erased Q. The original rule erases only where the old message was not itself erased. The flag variant keeps one more bit per edge and lane for that (640 by 256 bits, as large as the sign RAM). The record variant needs no flag. It erases only where the old message was not zero for certain, which the record shows: min1 > 0 for the edge at idx and min2 > 0 for the others. The no-flag variant erases on every sign change.
+
+.. list-table:: Floating-point layered decoder, exact LLRs, seed 7001, failures of 1,000
+   :header-rows: 1
+
+   * - Rule
+     - Failures
+     - With the limit check
+     - Mean iterations
+   * - offset 0.5
+     - 93
+     -
+     -
+   * - offset 0.65
+     - 81
+     -
+     -
+   * - normalized 0.8125
+     - 138
+     - 129
+     - 12.36
+   * - offset 0.35, spread 0.45 0.3 0.2 0.1 by 0.5
+     - 108
+     - 101
+     - 12.07
+   * - offset 0.5, self-corrected, no flag
+     - 64
+     - 61
+     - 12.56
+   * - offset 0.5, self-corrected, flag
+     - 43
+     - 40
+     - 11.72
+   * - offset 0.5, self-corrected, record
+     - 46
+     - 44
+     - 11.73
+
+The first two rows are from the second study. The reference fails 59 of these frames. Self-correction is the one rule that brings layered min-sum clearly under the reference, and the record variant keeps almost all of its gain without a flag. Normalization alone and the spread correction with a small base offset are worse than a plain offset. A spread correction on top of a base offset of 0.5 and combinations of normalization, offset and self-correction were not run in the time we had.
+
+The limit check column counts a frame as decoded when its final hard decisions at the limit have a zero syndrome, even though its last 16 passes were not all clean. Such frames are few (3 of 46 for the record variant, 5 of 59 in fixed point), so the specification keeps its termination rule, which needs no syndrome pass over the final word.
+
+We then took the record variant to fixed point, with the companding and the floor of the second study, the offset of 1 APP LSB (about 0.73 LLR units, near the best floating-point offset) and the table 6 4 3 1. ``minsum_fixed.py`` and the bit-exact model of the decoder testbench hold it as the specification's arithmetic.
+
+.. list-table:: Fixed-point variants, failures of 1,000
+   :header-rows: 1
+
+   * - Arithmetic
+     - 3-bit table (H = 0)
+     - Seed 7001
+     - With the limit check
+     - Seed 7002
+     - Ratio
+   * - companded, floor 1
+     - 6 4 3 1
+     - 118
+     -
+     - 132
+     - 2.1
+   * - companded, floor 1, self-corrected (record)
+     - 6 4 3 1
+     - 59
+     - 54
+     - 71
+     - 1.13
+
+The first row is from the second study. The ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The 5-bit magnitude and other tables were not measured.
 
 Frames for the RTL run
 ----------------------
@@ -482,8 +553,8 @@ Frames for the RTL run
    * - ``frames_fixed.txt``
      - per frame the frame number, fixed-point success, iterations, and 1 when the decoded word is the codeword
 
-On these frames the reference fails 63 and the fixed-point model 686.
+On these frames the reference fails 63 and the fixed-point model 71.
 
 The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok`` per frame. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count or a file is missing or short. With ``--exact`` it also fails on any frame whose line differs from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
 
-``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. On the current RTL it reports 686 failures against 63 for the reference, a ratio of 10.9, so the target fails. Every frame of the RTL run matches the fixed-point model.
+``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. On the current RTL it reports 71 failures against 63 for the reference, a ratio of 1.13, so the target of 1.5 is met. Every frame of the RTL run matches the fixed-point model. Of the 71 failures, 65 end without success and 6 end with success on a word other than the one sent.

@@ -104,7 +104,11 @@ module bs_dec_back
     for (int unsigned lane = 0; lane < Z; lane++) begin
       chosen[lane] = (be0_word.meta.position == active[lane].record.idx) ?
           active[lane].record.min2 : active[lane].record.min1;
-      magnitude[lane] = (chosen[lane] > offset) ? chosen[lane] - offset : '0;
+      if (chosen[lane] > offset) begin
+        magnitude[lane] = chosen[lane] - offset;
+      end else begin
+        magnitude[lane] = mag_t'(chosen[lane] != '0);
+      end
       sign[lane] = active[lane].sign ^ be0_word.lanes[lane].q[APP_W-1];
     end
   end

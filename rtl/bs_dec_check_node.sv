@@ -11,6 +11,7 @@ module bs_dec_check_node
     input  logic                          s7_last,
     input  logic         [   LAYER_W-1:0] s7_layer,
     input  mag_t         [         Z-1:0] s7_magnitude,
+    input  logic         [         Z-1:0] s7_erase,
     input  logic         [         Z-1:0] s7_q_sign,
     output check_t       [         Z-1:0] active,         // final record of the pass in the back end
     output logic         [   LAYER_W-1:0] active_layer,
@@ -18,6 +19,7 @@ module bs_dec_check_node
 );
 
   check_t [Z-1:0] running_q;
+  mag_t   [Z-1:0] magnitude;
   check_t [Z-1:0] base;
   check_t [Z-1:0] running_next;
 
@@ -33,14 +35,16 @@ module bs_dec_check_node
         base[lane] = running_q[lane];
       end
 
+      // an erased Q still counts in the sign product
+      magnitude[lane] = s7_erase[lane] ? '0 : s7_magnitude[lane];
       running_next[lane] = base[lane];
       running_next[lane].sign = base[lane].sign ^ s7_q_sign[lane];
-      if (s7_magnitude[lane] < base[lane].record.min1) begin
+      if (magnitude[lane] < base[lane].record.min1) begin
         running_next[lane].record.min2 = base[lane].record.min1;
-        running_next[lane].record.min1 = s7_magnitude[lane];
+        running_next[lane].record.min1 = magnitude[lane];
         running_next[lane].record.idx  = s7_position;
-      end else if (s7_magnitude[lane] < base[lane].record.min2) begin
-        running_next[lane].record.min2 = s7_magnitude[lane];
+      end else if (magnitude[lane] < base[lane].record.min2) begin
+        running_next[lane].record.min2 = magnitude[lane];
       end
     end
   end

@@ -24,7 +24,7 @@ module bs_dec_front
     output logic                       record_advance,  // first edge of a pass takes the loaded record
     output logic                       record_load,
     output logic        [ LAYER_W-1:0] record_load_layer,
-    input  record_t     [       Z-1:0] record_cur,
+    input  check_t      [       Z-1:0] record_cur,
     // TO THE CHECK NODE AND THE Q FIFO
     output logic                       pop_start,
     output logic     [EDGE_POS_W-1:0]  pop_last_position,
@@ -34,6 +34,7 @@ module bs_dec_front
     output logic        [ LAYER_W-1:0] s7_layer,
     output app_t        [       Z-1:0] s7_q,
     output mag_t        [       Z-1:0] s7_magnitude,
+    output logic        [       Z-1:0] s7_erase,         // the magnitude enters the check node as 0
     output logic        [       Z-1:0] s7_hd
 );
 
@@ -144,8 +145,8 @@ module bs_dec_front
   assign record_load       = record_advance && s2.record_ahead;
   assign record_load_layer = s2.layer + 1'b1;
 
-  // S3 CHANNEL LLR AND SELECT
-  llr_t [Z-1:0] llr;
+  // S3 CHANNEL VALUE AND SELECT
+  app_t [Z-1:0] channel;
   app_t [Z-1:0] value_bit;
   app_t [Z-1:0] value_bit_q;
 
@@ -159,12 +160,12 @@ module bs_dec_front
       .soft1    (plane_read.rdata[PLANE_S1]),
       .soft2    (plane_read.rdata[PLANE_S2]),
       .mask     (plane_read.rdata[PLANE_M]),
-      .llr      (llr)
+      .channel  (channel)
   );
 
   always_comb begin
     for (int unsigned lane = 0; lane < Z; lane++) begin
-      value_bit[lane] = s3.first_touch ? app_t'($signed(llr[lane])) : app_q[lane];
+      value_bit[lane] = s3.first_touch ? channel[lane] : app_q[lane];
     end
   end
 
@@ -189,6 +190,8 @@ module bs_dec_front
 
   // S3 TO S5 OLD MESSAGE
   mag_t     [Z-1:0] chosen_q;
+  logic     [Z-1:0] nonzero_q;  // the old message of the edge was not zero
+  logic     [Z-1:0] total_q;  // sign product of the old pass
   logic     [Z-1:0] sign_s4_q;
   mag_t     [Z-1:0] magnitude;
   message_t [Z-1:0] message;
@@ -197,15 +200,22 @@ module bs_dec_front
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Z; lane++) begin
-      chosen_q[lane] <= (s3.meta.position == record_cur[lane].idx) ? record_cur[lane].min2 :
-          record_cur[lane].min1;
+      chosen_q[lane] <= (s3.meta.position == record_cur[lane].record.idx) ?
+          record_cur[lane].record.min2 : record_cur[lane].record.min1;
+      nonzero_q[lane] <= (s3.meta.position == record_cur[lane].record.idx) ?
+          record_cur[lane].record.min1 != '0 : record_cur[lane].record.min2 != '0;
+      total_q[lane] <= record_cur[lane].sign;
     end
     sign_s4_q <= sign_q;
   end
 
   always_comb begin
     for (int unsigned lane = 0; lane < Z; lane++) begin
-      magnitude[lane] = (chosen_q[lane] > offset) ? chosen_q[lane] - offset : '0;
+      if (chosen_q[lane] > offset) begin
+        magnitude[lane] = chosen_q[lane] - offset;
+      end else begin
+        magnitude[lane] = mag_t'(chosen_q[lane] != '0);
+      end
       if (!s4.old_iteration) begin
         message[lane] = '0;
       end else if (sign_s4_q[lane]) begin
@@ -219,6 +229,30 @@ module bs_dec_front
   always_ff @(posedge clk) begin
     old_message_q    <= message;
     old_message_s6_q <= old_message_q;
+  end
+
+  // S4 TO S6 SELF-CORRECTION
+  // The hard decision of the old Q is the old sign product XOR the stored sign. A Q whose sign
+  // changed since then, where the old message was not zero, enters the check node as zero.
+  logic [Z-1:0] erasable;
+  logic [Z-1:0] erasable_q;
+  logic [Z-1:0] erasable_s6_q;
+  logic [Z-1:0] old_hd;
+  logic [Z-1:0] old_hd_q;
+  logic [Z-1:0] old_hd_s6_q;
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Z; lane++) begin
+      erasable[lane] = s4.old_iteration && nonzero_q[lane];
+      old_hd[lane]   = total_q[lane] ^ sign_s4_q[lane];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    erasable_q    <= erasable;
+    erasable_s6_q <= erasable_q;
+    old_hd_q      <= old_hd;
+    old_hd_s6_q   <= old_hd_q;
   end
 
   // S6 Q AND ITS MAGNITUDE
@@ -254,6 +288,9 @@ module bs_dec_front
   always_ff @(posedge clk) begin
     s7_q         <= q;
     s7_magnitude <= q_magnitude;
+    for (int unsigned lane = 0; lane < Z; lane++) begin
+      s7_erase[lane] <= erasable_s6_q[lane] && (difference[lane][SUM_W-1] != old_hd_s6_q[lane]);
+    end
     for (int unsigned lane = 0; lane < Z; lane++) begin
       s7_hd[lane] <= value_row[lane][APP_W-1];
     end

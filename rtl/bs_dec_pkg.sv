@@ -15,6 +15,11 @@ package bs_dec_pkg;
   localparam int unsigned COPY_LANES = 16;  // lanes served by one copy of a wide control flop
   localparam int unsigned COPIES = (Z + COPY_LANES - 1) / COPY_LANES;
 
+  // CHANNEL ENTRY
+  // APP magnitude of each channel LLR magnitude on the first touch
+  localparam int unsigned CHANNEL_LAST = 7;  // largest channel LLR magnitude
+  localparam int unsigned CHANNEL_APP[CHANNEL_LAST+1] = '{0, 1, 2, 3, 5, 7, 10, 14};
+
   // CHECK-NODE RECORDS
   typedef struct packed {
     logic [EDGE_POS_W-1:0] idx;
@@ -22,12 +27,12 @@ package bs_dec_pkg;
     mag_t                  min1;
   } record_t;
 
-  localparam int unsigned RECORD_W = $bits(record_t);
-
   typedef struct packed {
     logic    sign;  // sign product of the layer
     record_t record;
   } check_t;
+
+  localparam int unsigned RECORD_W = $bits(check_t);  // the record RAM keeps the sign product
 
   // EDGE FIELDS KEPT TO THE WRITE-BACK
   typedef struct packed {

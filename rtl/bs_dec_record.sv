@@ -9,7 +9,7 @@ module bs_dec_record
     input  logic                         advance,        // a pass takes the loaded record
     input  logic                         load,           // and the pass after it needs one
     input  logic          [ LAYER_W-1:0] load_layer,
-    output record_t       [       Z-1:0] record_cur,
+    output check_t        [       Z-1:0] record_cur,
     output logic                         full,
     output logic          [ LAYER_W-1:0] full_layer,
     // BACK END
@@ -23,7 +23,7 @@ module bs_dec_record
   localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
   localparam int unsigned LEFT_W = QUARTER_W + 1;
 
-  typedef record_t [QUARTER_LANES-1:0] quarter_t;
+  typedef check_t [QUARTER_LANES-1:0] quarter_t;
 
   logic     [     LEFT_W-1:0] write_left_q;
   logic     [    LAYER_W-1:0] write_layer_q;
@@ -32,8 +32,8 @@ module bs_dec_record
   logic                        full_q;
   logic                        landing_q;
   logic     [  QUARTER_W-1:0] landing_quarter_q;
-  record_t  [          Z-1:0] record_next_q;
-  record_t  [          Z-1:0] record_cur_q;
+  check_t   [          Z-1:0] record_next_q;
+  check_t   [          Z-1:0] record_cur_q;
   logic                        writing;
   logic                        reading;
   logic     [  QUARTER_W-1:0] write_quarter;
@@ -53,7 +53,7 @@ module bs_dec_record
 
   always_comb begin
     for (int unsigned lane = 0; lane < QUARTER_LANES; lane++) begin
-      write_data[lane] = active[32'(write_quarter)*QUARTER_LANES+lane].record;
+      write_data[lane] = active[32'(write_quarter)*QUARTER_LANES+lane];
     end
   end
 

@@ -94,7 +94,7 @@ module bs_ldpc_decoder
   logic                           record_advance;
   logic                           record_load;
   logic          [   LAYER_W-1:0] record_load_layer;
-  record_t       [         Z-1:0] record_cur;
+  check_t        [         Z-1:0] record_cur;
   logic                           pop_start;
   logic          [EDGE_POS_W-1:0] pop_last_position;
   logic                           s7_valid;
@@ -103,6 +103,7 @@ module bs_ldpc_decoder
   logic          [   LAYER_W-1:0] s7_layer;
   app_t          [         Z-1:0] s7_q;
   mag_t          [         Z-1:0] s7_magnitude;
+  logic          [         Z-1:0] s7_erase;
   logic          [         Z-1:0] s7_hd;
 
   bs_dec_front u_front (
@@ -133,6 +134,7 @@ module bs_ldpc_decoder
       .s7_layer         (s7_layer),
       .s7_q             (s7_q),
       .s7_magnitude     (s7_magnitude),
+      .s7_erase         (s7_erase),
       .s7_hd            (s7_hd)
   );
 
@@ -157,6 +159,7 @@ module bs_ldpc_decoder
       .s7_last      (s7_meta.last),
       .s7_layer     (s7_layer),
       .s7_magnitude (s7_magnitude),
+      .s7_erase     (s7_erase),
       .s7_q_sign    (s7_q_sign),
       .active       (active),
       .active_layer (active_layer),

@@ -159,6 +159,14 @@ def quantize_llrs(llrs, scale, limit=7):
     return np.clip(rounded, -limit, limit).astype(np.int64)
 
 
+def compand_llrs(llrs, scale, entry):
+    # the channel value whose APP entry lies nearest to the scaled LLR, the smaller one on a tie
+    scaled = np.abs(np.asarray(llrs)) * scale
+    entry = np.asarray(entry, dtype=float)
+    codes = np.argmin(np.abs(scaled[..., None] - entry[None, :]), axis=-1)
+    return (np.where(np.asarray(llrs) < 0, -codes, codes)).astype(np.int64)
+
+
 # FRAMES
 
 def transmit(cell, page, codewords, wear, rng, stuck=None):

@@ -23,23 +23,27 @@ class Arithmetic:
     name: str
     entry: tuple = tuple(range(8))  # APP magnitude of each channel LLR magnitude
     floor: int = 0  # the offset never takes a nonzero magnitude below this
+    erase: bool = False  # self-correction with the sign product kept in the record
 
     def channel_to_app(self, channel):
         entry = np.asarray(self.entry, dtype=np.int16)
         channel = np.asarray(channel, dtype=np.int16)
-        return np.where(channel < 0, -entry[np.abs(channel)], entry[np.abs(channel)])
+        magnitude = np.minimum(np.abs(channel), len(entry) - 1)  # -8 enters as -7
+        return np.where(channel < 0, -entry[magnitude], entry[magnitude])
 
     def magnitude(self, m, offset):
         return np.maximum(m - offset, np.minimum(m, self.floor))
 
 
-SPEC = Arithmetic("specification")
+PLAIN = Arithmetic("offset min-sum")
 FLOOR = Arithmetic("floor 1", floor=1)
 SHIFT = Arithmetic("shift", entry=tuple(2 * e for e in range(8)))
 SHIFT_FLOOR = Arithmetic("shift, floor 1", entry=SHIFT.entry, floor=1)
 COMPANDED = Arithmetic("companded", entry=(0, 1, 2, 3, 5, 7, 10, 14))
 COMPANDED_FLOOR = Arithmetic("companded, floor 1", entry=COMPANDED.entry, floor=1)
-VARIANTS = {a.name: a for a in (SPEC, FLOOR, SHIFT, SHIFT_FLOOR, COMPANDED, COMPANDED_FLOOR)}
+SELF_CORRECTED = Arithmetic("companded, floor 1, self-corrected", entry=COMPANDED.entry, floor=1, erase=True)
+SPEC = SELF_CORRECTED
+VARIANTS = {a.name: a for a in (PLAIN, FLOOR, SHIFT, SHIFT_FLOOR, COMPANDED, COMPANDED_FLOOR, SELF_CORRECTED)}
 
 
 class LayeredMinSum:
@@ -64,6 +68,7 @@ class LayeredMinSum:
         min1 = np.zeros((frames, lc.NUM_LAYERS, lc.Z), dtype=np.int16)
         min2 = np.zeros_like(min1)
         index = np.zeros_like(min1)
+        total = np.zeros((frames, lc.NUM_LAYERS, lc.Z), dtype=bool)
         signs = np.zeros((frames, self.code.num_edges, lc.Z), dtype=bool)
 
         words = np.zeros((frames, lc.NUM_COLS, lc.Z), dtype=np.uint8)
@@ -94,6 +99,13 @@ class LayeredMinSum:
             q = sat6(a - r_old)
             q_magnitude = np.minimum(np.abs(q), MAG_MAX)
             q_sign = q < 0
+            if arithmetic.erase and iteration > 0:
+                # a Q whose sign changed since the last iteration enters as zero, when the old
+                # message was not zero
+                old_hd = total[:, k][:, None, :] ^ signs[:, edges]
+                was_idx = positions == index[:, k][:, None, :]
+                nonzero = np.where(was_idx, min1[:, k][:, None, :] > 0, min2[:, k][:, None, :] > 0)
+                q_magnitude = np.where(nonzero & (q_sign != old_hd), 0, q_magnitude)
             new_index = np.argmin(q_magnitude, axis=1)
             new_min1 = np.take_along_axis(q_magnitude, new_index[:, None, :], axis=1)[:, 0]
             others = np.where(positions == new_index[:, None, :], MAG_MAX, q_magnitude)
@@ -110,6 +122,7 @@ class LayeredMinSum:
             min1[:, k] = new_min1
             min2[:, k] = new_min2
             index[:, k] = new_index
+            total[:, k] = total_sign
 
             # Termination window
             a_hard = a < 0
@@ -134,6 +147,7 @@ class LayeredMinSum:
                 min1 = min1[keep]
                 min2 = min2[keep]
                 index = index[keep]
+                total = total[keep]
                 signs = signs[keep]
                 run = run[keep]
 
@@ -145,7 +159,7 @@ class LayeredMinSum:
 def decode_scalar(code, channel, offset, limit=20, early_termination=True, arithmetic=SPEC):
     # One frame, one row at a time, for checking the vectorized decoder
     def entry(x):
-        return -arithmetic.entry[-x] if x < 0 else arithmetic.entry[x]
+        return -arithmetic.entry[min(-x, 7)] if x < 0 else arithmetic.entry[min(x, 7)]
 
     def offset_magnitude(m):
         return max(m - offset, min(m, arithmetic.floor))
@@ -173,17 +187,22 @@ def decode_scalar(code, channel, offset, limit=20, early_termination=True, arith
                 else:
                     inputs.append(app[bit])
             q = []
+            erased = [False] * len(inputs)
             for p, a in enumerate(inputs):
                 r_old = 0
                 if iteration > 0:
-                    low, second, position = records[k, r]
+                    low, second, position, product = records[k, r]
                     m = second if p == position else low
                     magnitude = offset_magnitude(m)
                     r_old = -magnitude if signs[first_edge + p, r] else magnitude
                 q.append(max(-APP_MAX, min(APP_MAX, a - r_old)))
+                if arithmetic.erase and iteration > 0:
+                    old_hd = product ^ signs[first_edge + p, r]
+                    nonzero = low > 0 if p == position else second > 0
+                    erased[p] = nonzero and (q[p] < 0) != old_hd
             low, second, position = MAG_MAX, MAG_MAX, 0
             for p, value in enumerate(q):
-                magnitude = min(abs(value), MAG_MAX)
+                magnitude = 0 if erased[p] else min(abs(value), MAG_MAX)
                 if magnitude < low:
                     second, low, position = low, magnitude, p
                 elif magnitude < second:
@@ -204,7 +223,7 @@ def decode_scalar(code, channel, offset, limit=20, early_termination=True, arith
                     flipped = True
             if row_parity:
                 parity_zero = False
-            records[k, r] = (low, second, position)
+            records[k, r] = (low, second, position, total)
         touched.update(int(c) for c in columns)
         run = run + 1 if parity_zero and not flipped else 0
         if (early_termination and run >= WINDOW) or t == last_pass:
@@ -225,7 +244,8 @@ def self_test(frames=3, seed=11):
     failures = 0
     cases = [(3.3, 1, 20, True, SPEC), (3.55, 1, 3, True, SPEC), (3.3, 2, 2, False, SPEC), (3.0, 1, 5, False, SPEC),
              (3.0, 0, 20, True, SPEC), (3.3, 1, 20, True, SHIFT), (3.55, 3, 4, True, COMPANDED),
-             (3.5, 1, 6, True, COMPANDED_FLOOR), (3.0, 2, 3, False, Arithmetic("floor 2", floor=2))]
+             (3.5, 1, 6, True, COMPANDED_FLOOR), (3.0, 2, 3, False, Arithmetic("floor 2", floor=2)),
+             (3.55, 1, 5, True, PLAIN), (3.6, 0, 4, True, SPEC)]
     for wear, offset, limit, early, arithmetic in cases:
         planes = ch.transmit(ch.TLC, 1, words, wear, rng)
         table = ch.quantize_llrs(ch.region_llrs(ch.TLC, 1, wear, ch.READ_SOFT3), 0.75)

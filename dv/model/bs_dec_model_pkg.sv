@@ -4,6 +4,9 @@ package bs_dec_model_pkg;
   // One plane or decoded word of a slot, word c holds block column c, bit j holds lane j
   typedef logic [Z-1:0] plane_t[NUM_COLS];
 
+  // APP magnitude of a channel LLR magnitude on the first touch
+  localparam int unsigned CHANNEL_APP[8] = '{0, 1, 2, 3, 5, 7, 10, 14};
+
   // Bit-exact model of the layered offset min-sum decoder and its LLR mapper.
   //
   // Use:
@@ -44,6 +47,7 @@ package bs_dec_model_pkg;
     byte unsigned    rec_min1[NUM_LAYERS][Z];
     byte unsigned    rec_min2[NUM_LAYERS][Z];
     byte unsigned    rec_idx[NUM_LAYERS][Z];
+    bit              rec_sign[NUM_LAYERS][Z];  // sign product S of the pass
     bit              sgn[MAX_EDGES][Z];
     bit              touched[NUM_COLS];
 
@@ -238,6 +242,14 @@ package bs_dec_model_pkg;
 
     // ARITHMETIC
 
+    // APP value of a channel LLR on its first touch. A table entry of -8 enters as -7 would.
+    static function int compand(int value);
+      int unsigned magnitude;
+      magnitude = (value < 0) ? -value : value;
+      if (magnitude > 7) magnitude = 7;
+      return (value < 0) ? -int'(CHANNEL_APP[magnitude]) : int'(CHANNEL_APP[magnitude]);
+    endfunction
+
     static function int sat6(int value);
       if (value > APP_MAX) return APP_MAX;
       if (value < -APP_MAX) return -APP_MAX;
@@ -248,9 +260,11 @@ package bs_dec_model_pkg;
       return value < 0;
     endfunction
 
+    // The offset never takes a nonzero magnitude below 1.
     function int message(int unsigned magnitude, bit negative);
       int mag;
-      mag = (magnitude > offset) ? int'(magnitude - offset) : 0;
+      if (magnitude > offset) mag = int'(magnitude - offset);
+      else mag = (magnitude != 0) ? 1 : 0;
       return negative ? -mag : mag;
     endfunction
 
@@ -277,6 +291,8 @@ package bs_dec_model_pkg;
       int          r_new;
       int          updated;
       bit          sign_r;
+      bit          previous_hd;
+      bit          nonzero;
       logic [Z-1:0] word;
 
       layer     = t % NUM_LAYERS;
@@ -301,7 +317,7 @@ package bs_dec_model_pkg;
         sign_q = 1'b0;
         for (int p = 0; p < degree; p++) begin
           lane[p] = (r + shift[p]) % Z;
-          a[p]    = fresh[p] ? int'(llr[column[p]][lane[p]]) : int'(app[column[p]][lane[p]]);
+          a[p]    = fresh[p] ? compand(int'(llr[column[p]][lane[p]])) : int'(app[column[p]][lane[p]]);
           parity ^= hd(a[p]);
           if (iteration == 0) begin
             r_old = 0;
@@ -315,6 +331,14 @@ package bs_dec_model_pkg;
           q[p] = sat6(a[p] - r_old);
           magnitude = (q[p] < 0) ? -q[p] : q[p];
           if (magnitude > MAG_MAX) magnitude = MAG_MAX;
+
+          // self-correction: a message whose sign changed since the last iteration enters as 0
+          if (iteration != 0) begin
+            previous_hd = rec_sign[layer][r] ^ sgn[first+p][r];
+            nonzero = (p == int'(rec_idx[layer][r])) ? rec_min1[layer][r] != 0 :
+                rec_min2[layer][r] != 0;
+            if (nonzero && hd(q[p]) != previous_hd) magnitude = 0;
+          end
           if (magnitude < min1) begin
             min2 = min1;
             min1 = magnitude;
@@ -338,6 +362,7 @@ package bs_dec_model_pkg;
         rec_min1[layer][r] = byte'(min1);
         rec_min2[layer][r] = byte'(min2);
         rec_idx[layer][r]  = byte'(idx);
+        rec_sign[layer][r] = sign_q;
       end
 
       for (int p = 0; p < degree; p++) begin
@@ -363,6 +388,7 @@ package bs_dec_model_pkg;
       byte unsigned min1_saved[Z];
       byte unsigned min2_saved[Z];
       byte unsigned idx_saved[Z];
+      bit          sign_saved[Z];
       bit          sgn_saved[MAX_LAYER_EDGES][Z];
       bit          touched_saved[NUM_COLS];
 
@@ -405,6 +431,7 @@ package bs_dec_model_pkg;
       min1_saved = rec_min1[next_layer];
       min2_saved = rec_min2[next_layer];
       idx_saved = rec_idx[next_layer];
+      sign_saved = rec_sign[next_layer];
       for (int p = 0; p < layer_size[next_layer]; p++)
       sgn_saved[p] = sgn[layer_first[next_layer]+p];
       run_pass(end_pass + 1, 1'b0, odd_rows, flips);
@@ -415,6 +442,7 @@ package bs_dec_model_pkg;
       rec_min1[next_layer] = min1_saved;
       rec_min2[next_layer] = min2_saved;
       rec_idx[next_layer] = idx_saved;
+      rec_sign[next_layer] = sign_saved;
       for (int p = 0; p < layer_size[next_layer]; p++)
       sgn[layer_first[next_layer]+p] = sgn_saved[p];
     endfunction
