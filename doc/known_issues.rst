@@ -26,7 +26,7 @@ Verification weaknesses
 Design weaknesses
 -----------------
 
-- Layout has not been run. After synthesis the whole block meets 480 MHz at the slow corner with only 67 ps of raw slack (153 ps by the synthesis tool's layout estimate), and small figures move between runs because the tool trades spare time for area. The decoder alone has 242 ps of raw slack but only 39 ps by the layout estimate, on the coarse select of the forward rotator, which should be decoded a stage earlier.
+- Layout has not been run. After synthesis the whole block meets 480 MHz at the slow corner with only 67 ps of raw slack (153 ps by the synthesis tool's layout estimate), and small figures move between runs because the tool trades spare time for area. The decoder alone has 193 ps of raw slack and 270 ps by the layout estimate, since the coarse select of its rotators is decoded a stage earlier. Its latest path now runs from the last front-end stage into the check node.
 
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.

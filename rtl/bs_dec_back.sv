@@ -35,13 +35,6 @@ module bs_dec_back
   typedef logic signed [SUM_W-1:0] sum_t;
 
   typedef struct packed {
-    logic [COL_W-1:0]   column;
-    logic [SHIFT_W-1:0] shift;
-    logic               last;
-    pass_info_t         pass;
-  } shift_stage_t;
-
-  typedef struct packed {
     logic [COL_W-1:0] column;
     logic             last;
     pass_info_t       pass;
@@ -51,7 +44,7 @@ module bs_dec_back
   logic                 b2_valid;
   logic                 b3_valid;
   edge_meta_t           b1_meta;
-  shift_stage_t         b2_meta;
+  write_stage_t         b2_meta;
   write_stage_t         b3_meta;
   write_stage_t         b4_meta;
   app_t       [Z-1:0]   b1_q;
@@ -85,7 +78,6 @@ module bs_dec_back
   always_ff @(posedge clk) begin
     b1_meta <= be0_word.meta;
     b2_meta.column <= b1_meta.column;
-    b2_meta.shift  <= b1_meta.shift;
     b2_meta.last   <= b1_meta.last;
     b2_meta.pass   <= b1_meta.pass;
     b3_meta.column <= b2_meta.column;
@@ -165,10 +157,10 @@ module bs_dec_back
       .LANES  (Z),
       .INVERSE(1'b1)
   ) u_rotate (
-      .clk     (clk),
-      .in_data (b2_app),
-      .amount  (b2_meta.shift[ROTATE_W-1:0]),
-      .out_data(app_wdata)
+      .clk         (clk),
+      .in_data     (b2_app),
+      .amount_ahead(b1_meta.shift[ROTATE_W-1:0]),
+      .out_data    (app_wdata)
   );
 
   // FLIP AND PARITY REDUCTION

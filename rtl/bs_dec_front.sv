@@ -182,10 +182,10 @@ module bs_dec_front
       .LANES  (Z),
       .INVERSE(1'b0)
   ) u_rotate (
-      .clk     (clk),
-      .in_data (value_bit_q),
-      .amount  (s4.meta.shift[ROTATE_W-1:0]),
-      .out_data(value_row)
+      .clk         (clk),
+      .in_data     (value_bit_q),
+      .amount_ahead(s3.meta.shift[ROTATE_W-1:0]),
+      .out_data    (value_row)
   );
 
   // S3 TO S5 OLD MESSAGE

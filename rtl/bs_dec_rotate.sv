@@ -7,7 +7,7 @@ module bs_dec_rotate #(
 ) (
     input  logic                        clk,
     input  logic [LANES-1:0][WIDTH-1:0] in_data,
-    input  logic [ AMOUNT_W-1:0]        amount,
+    input  logic [ AMOUNT_W-1:0]        amount_ahead,  // amount of the in_data of the next cycle
     output logic [LANES-1:0][WIDTH-1:0] out_data  // two cycles after in_data
 );
 
@@ -35,28 +35,33 @@ module bs_dec_rotate #(
     return doubled_low | doubled_high;
   endfunction
 
-  logic [COARSE_W-1:0] coarse_amount;
-  logic [  FINE_W-1:0] fine_amount;
-  lanes_t              coarse;
-  lanes_t              coarse_q;
-  logic [  FINE_W-1:0] fine_amount_q;
-  lanes_t              fine;
+  logic [COARSE_STEPS-1:0] coarse_select_q;
+  logic [      FINE_W-1:0] fine_ahead_q;
+  lanes_t                  coarse;
+  lanes_t                  coarse_q;
+  logic [      FINE_W-1:0] fine_amount_q;
+  lanes_t                  fine;
 
-  assign coarse_amount = amount[AMOUNT_W-1:FINE_W];
-  assign fine_amount   = amount[FINE_W-1:0];
+  // The coarse select is decoded a cycle early, so that the wide AND-OR starts at flops.
+  always_ff @(posedge clk) begin
+    for (int unsigned step = 0; step < COARSE_STEPS; step++) begin
+      coarse_select_q[step] <= 32'(amount_ahead[AMOUNT_W-1:FINE_W]) == step;
+    end
+    fine_ahead_q <= amount_ahead[FINE_W-1:0];
+  end
 
   // COARSE STAGE
   // AND-OR selection over the fixed rotations keeps the mux tree balanced.
   always_comb begin
     coarse = '0;
     for (int unsigned step = 0; step < COARSE_STEPS; step++) begin
-      coarse = coarse | (rotated(in_data, step * FINE_STEPS) & {BITS{32'(coarse_amount) == step}});
+      coarse = coarse | (rotated(in_data, step * FINE_STEPS) & {BITS{coarse_select_q[step]}});
     end
   end
 
   always_ff @(posedge clk) begin
     coarse_q      <= coarse;
-    fine_amount_q <= fine_amount;
+    fine_amount_q <= fine_ahead_q;
   end
 
   // FINE STAGE

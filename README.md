@@ -62,6 +62,6 @@ Each figure names the make target that measured it. The targets are the customer
 | block cycles a codeword, hard jobs back to back, same settings | at most 6,547 | 5,760 | `make test` (`throughput_top`) |
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 71 against 63, 1.13 times | `make fer` |
 | worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +67 ps, 227,697 cells, 126 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
-| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +242 ps, 200,454 cells, 114 macros | `make synth` |
+| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +193 ps, 207,388 cells, 104 macros | `make synth` |
 
 The channel model note gives the FER study and the arithmetic it chose. Layout (`make pnr`) has not been run.
