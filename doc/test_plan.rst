@@ -47,7 +47,7 @@ Decoder tests
    * - ``dec_random_init``
      - ``dec_random`` from a random initial state
    * - ``dec_extreme``
-     - all-erased input, the all-ones word, maximum-magnitude tables
+     - all-erased input, the all-ones word, maximum-magnitude tables, table entries of -8
    * - ``dec_statistics``
      - the decoder's statistic pulses against the model
    * - ``dec_throughput``

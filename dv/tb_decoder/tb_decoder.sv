@@ -737,7 +737,8 @@ module tb_decoder;
   endtask
 
   task automatic test_extreme();
-    tb_frame frame;
+    tb_frame     frame;
+    llr_tables_t tables;
 
     // every LLR zero through the tables
     configure(1, 1'b1, tb_tables::make(rng, 4));
@@ -776,6 +777,17 @@ module tb_decoder;
     submit(channel_frame("offset 7", READ_SOFT2, any_page(), 4, 5000));
     configure(3, 1'b1, tb_tables::make(rng, 0));
     submit(channel_frame("limit 63", READ_HARD, any_page(), 63, 90000));
+
+    // entries of -8, below the range of the interface, where companding saturates
+    tables = tb_tables::make(rng, 3);
+    for (int page = 0; page < 4; page++) begin
+      tables[page].hard[1] = llr_t'(-8);
+      for (int i = 2; i < 4; i++) tables[page].soft2[i] = llr_t'(-8);
+      for (int i = 4; i < 8; i++) tables[page].soft3[i] = llr_t'(-8);
+    end
+    configure(1, 1'b1, tables);
+    for (int i = 0; i < 3; i++)
+      submit(channel_frame("entries of -8", read_mode_e'(i), any_page(), 20, 10000 + 10000 * i, 2));
     check_statistics();
   endtask
 
