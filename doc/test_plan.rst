@@ -35,7 +35,7 @@ Decoder tests
    * - ``dec_positions``
      - back-to-back frames that end at each of the 16 layer positions, with a cycle watchdog (DR1)
    * - ``dec_flip``
-     - a flip in the layer pass after the ending pass (DR2)
+     - a flip in the layer pass after the ending pass (DR2), on frames that a bounded search with the model finds when the test runs
    * - ``dec_hazard``
      - a schedule reordered so that consecutive layers share columns, forcing scoreboard stalls
    * - ``dec_full_limit``

@@ -600,38 +600,71 @@ module tb_decoder;
     load_matrix(team_image);
   endtask
 
-  // Frames whose pass after the terminating one flips a hard decision. Such frames are
-  // rare, so they come from generator seeds found by an offline search over the all-zero word.
-  // Each seed draws its table kind, offset, read mode and error rate, then the tables and planes.
-  int unsigned flip_seeds[3] = '{6130, 17843, 26094};
+  // Frames whose pass after the terminating one flips a hard decision. Such frames are rare, so
+  // the test first searches generator seeds on the all-zero word with the model, which keeps the
+  // frames right for the loaded matrix and the model's arithmetic. Each seed draws the error rate
+  // and then the planes of a 2-bit read. The offset is 0 and the tables are the defaults, where
+  // min-sum overshoots. A screening run of the fixed-point model near 0.6 % errors gave such a
+  // flip in about one frame of twenty.
+  localparam int unsigned FLIP_FRAMES = 3;
+  localparam int unsigned FLIP_FIRST_SEED = 1;
+  localparam int unsigned FLIP_SEEDS = 400;  // bound of the search, +FLIP_SEEDS= overrides it
+  localparam int unsigned FLIP_RATE_LOW = 5000;  // ppm
+  localparam int unsigned FLIP_RATE_HIGH = 7000;
+
+  function automatic tb_frame flip_case(int unsigned seed);
+    tb_frame frame;
+    tb_rng   frame_rng;
+    frame_rng = new(seed);
+    frame = new_frame($sformatf("flip after end, seed %0d", seed), READ_SOFT2, PAGE_LOWER, 1'b0, 30);
+    pick_codeword(frame, 1);
+    frame.channel(frame_rng, frame_rng.range(FLIP_RATE_LOW, FLIP_RATE_HIGH));
+    return frame;
+  endfunction
 
   task automatic test_flip_after_end();
-    tb_rng       frame_rng;
+    int unsigned found[$];
+    int unsigned tried;
+    int unsigned bound;
     tb_frame     frame;
-    int unsigned kind;
-    int unsigned offset;
-    read_mode_e  mode;
-    int unsigned rate;
-    llr_tables_t tables;
-    foreach (flip_seeds[i]) begin
-      frame_rng = new(flip_seeds[i]);
-      kind      = (frame_rng.below(3) == 0) ? 0 : 1;
-      offset    = frame_rng.below(3);
-      mode      = read_mode_e'(frame_rng.below(3));
-      rate      = frame_rng.range(3000, 12000);
-      tables    = tb_tables::make(frame_rng, kind);
-      configure(offset, 1'b1, tables);
-      frame = new_frame($sformatf("flip after end, seed %0d", flip_seeds[i]), mode, PAGE_LOWER,
-                        1'b0, 30);
-      pick_codeword(frame, 1);
-      frame.channel(frame_rng, rate);
+
+    if (!$value$plusargs("FLIP_SEEDS=%d", bound)) bound = FLIP_SEEDS;
+
+    // search on the model alone, the DUT stays idle
+    configure(0, 1'b1, bs_dec_model::default_tables());
+    model.keep_decisions = 1'b0;
+    tried = 0;
+    for (int unsigned seed = FLIP_FIRST_SEED; seed < FLIP_FIRST_SEED + bound; seed++) begin
+      if (found.size() == FLIP_FRAMES) break;
+      frame = flip_case(seed);
+      frame.evaluate(model);
+      tried++;
+      if (frame.success && frame.early && frame.next_pass_flip) found.push_back(seed);
+    end
+    model.keep_decisions = 1'b1;
+    $display("flip search: %0d of %0d seeds from %0d give a flip after the end", found.size(),
+             tried, FLIP_FIRST_SEED);
+    if (found.size() < FLIP_FRAMES) begin
+      fail($sformatf(
+           "flip search found %0d of %0d frames in seeds %0d to %0d",
+           found.size(),
+           FLIP_FRAMES,
+           FLIP_FIRST_SEED,
+           FLIP_FIRST_SEED + bound - 1
+           ));
+      return;
+    end
+
+    foreach (found[i]) begin
+      frame = flip_case(found[i]);
       frame.want_success  = 1'b1;
       frame.want_codeword = 1'b1;
       submit(frame);
       $display("%s: ends at pass %0d, the next pass flips %0d bits", frame.describe(),
                frame.end_pass, model.next_pass_flips);
       if (!(frame.success && frame.early && frame.next_pass_flip))
-        fail($sformatf("%s: the seed no longer gives a flip after the end", frame.describe()));
+        fail($sformatf(
+             "%s: the frame found by the search gives no flip after the end", frame.describe()));
       submit(channel_frame("follower", any_mode(), PAGE_LOWER, 20, 3000));
     end
     check_statistics();
