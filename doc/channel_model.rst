@@ -501,8 +501,20 @@ Self-correction needs the old hard decision of Q. We keep the sign product S of 
      - 46
      - 44
      - 11.73
+   * - normalized 0.875, offset 0.25
+     - 44
+     - 39
+     - 10.31
+   * - offset 0.5, spread 0.3 0.15 by 0.5, self-corrected, record
+     - 43
+     - 40
+     - 11.90
+   * - normalized 0.875, offset 0.25, self-corrected, record
+     - 26
+     - 23
+     - 11.12
 
-The first two rows are from the second study. The reference fails 59 of these frames. Self-correction is the one rule that brings layered min-sum clearly under the reference, and the record variant keeps almost all of its gain without a flag. Normalization alone and the spread correction with a small base offset are worse than a plain offset. A spread correction on top of a base offset of 0.5 and combinations of normalization, offset and self-correction were not run in the time we had.
+The first two rows are from the second study. The reference fails 59 of these frames. Two rules bring layered min-sum clearly under the reference: self-correction, where the record variant keeps almost all of the gain of the flag, and a factor of 7/8 with a small offset. Together they fail only 26 frames, the best floating-point figure of the study. Normalization alone and the spread correction with a small base offset are worse than a plain offset, and a spread on top of self-correction gains only 3 frames. We took self-correction to fixed point, where it meets the target alone. With magnitudes of at most 15 APP LSBs, a factor of 7/8 made of a shift and a subtraction changes only magnitudes of 8 and more, so in fixed point it would act as one more offset step on large magnitudes. It was not measured there.
 
 The limit check column counts a frame as decoded when its final hard decisions at the limit have a zero syndrome, even though its last 16 passes were not all clean. Such frames are few (3 of 46 for the record variant, 5 of 59 in fixed point), so the specification keeps its termination rule, which needs no syndrome pass over the final word.
 
@@ -530,7 +542,7 @@ We then took the record variant to fixed point, with the companding and the floo
      - 71
      - 1.13
 
-The first row is from the second study. The ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The 5-bit magnitude and other tables were not measured.
+The first row is from the second study. The seed 7002 figure of the second row is that of ``make fer``, where the RTL gives the same 71 frames, and the ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The 5-bit magnitude and other tables were not measured.
 
 Frames for the RTL run
 ----------------------

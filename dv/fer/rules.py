@@ -2,6 +2,7 @@
 import argparse
 import multiprocessing
 import os
+import re
 import sys
 import time
 
@@ -28,6 +29,7 @@ def float_rules():
     box = (0.45, 0.3, 0.2, 0.1)  # near ln(1 + exp(-d)) at d = 0, 0.5, 1, 1.5
     return [
         Rule("normalized 0.8125", offset=0.0, scale=0.8125),
+        Rule("normalized 0.875, offset 0.25", offset=0.25, scale=0.875),
         Rule("offset 0.35, spread 0.45 0.3 0.2 0.1 / 0.5", offset=0.35, spread=box, spread_step=0.5),
         Rule("offset 0.5, self-corrected, no flag", offset=0.5, erase="sign"),
         Rule("offset 0.5, self-corrected, flag", offset=0.5, erase="flag"),
@@ -47,6 +49,8 @@ def fixed_rules():
         (Rule("companded, floor 1, self-corrected, 5-bit magnitude", erase="record", mag_max=31, **base),
          (6, 4, 3, 1)),
         (Rule("companded, floor 1, self-corrected, flag", erase="flag", **base), (6, 4, 3, 1)),
+        (Rule("companded, floor 1, normalized 7/8, self-corrected", erase="record", factor=((-1, 3),), **base),
+         (6, 4, 3, 1)),
         (Rule("companded, floor 1, self-corrected", erase="record", **base), (6, 5, 3, 1)),
         (Rule("companded, floor 1, self-corrected", erase="record", **base), (7, 4, 3, 1)),
     ]
@@ -117,6 +121,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--float", action="store_true", help="floating-point rules on exact LLRs")
     parser.add_argument("--fixed", action="store_true", help="fixed-point rules on 4-bit channel LLRs")
+    parser.add_argument("--only", default="", help="run the rules whose name matches this expression")
     args = parser.parse_args()
 
     cached_frames(args.seed, args.count)
@@ -126,9 +131,13 @@ def main():
                                                   initargs=(args.seed, args.count)) as pool:
         if args.float:
             for rule in float_rules():
+                if not re.search(args.only, rule.name):
+                    continue
                 report(rule, "exact", run_rule(pool, rule, exact, args.count), args.seed)
         if args.fixed:
             for rule, magnitudes in fixed_rules():
+                if not re.search(args.only, rule.name):
+                    continue
                 table = list(magnitudes) + [-m for m in magnitudes]
                 text = "table " + " ".join(map(str, magnitudes))
                 report(rule, text, run_rule(pool, rule, table, args.count), args.seed)
