@@ -541,8 +541,14 @@ We then took the record variant to fixed point, with the companding and the floo
      - 54
      - 71
      - 1.13
+   * - the same, with m - (m >> 3) in place of m before the offset
+     - 6 4 3 1
+     - 54
+     - 46
+     -
+     -
 
-The first row is from the second study. The seed 7002 figure of the second row is that of ``make fer``, where the RTL gives the same 71 frames, and the ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The 5-bit magnitude and other tables were not measured.
+The first row is from the second study. The seed 7002 figure of the second row is that of ``make fer``, where the RTL gives the same 71 frames, and the ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The factor of 7/8 gains 5 frames on the study frames. It would cost one subtraction in each of the two message paths, and it is left for a later change together with a run on the RTL frames. The 5-bit magnitude and other tables were not measured.
 
 Frames for the RTL run
 ----------------------
