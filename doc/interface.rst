@@ -283,7 +283,7 @@ The block is busy while the job queue holds a job or any slot holds a job. Regis
      - see text
      - matrix entry e (0 to 639): [7:0] column, [15:8] shift, [16] last of layer
 
-``ITER_LIMITS`` refuses a write that would leave any field at zero, and ``SENSE_TIMEOUT`` a write that would leave it at zero. The ``LLR_TABLE`` reset values are 0x000000C4 for hard tables, 0x0000EA26 for 2-bit tables and 0xFDB91357 for 3-bit tables, identical for every page type. Entries are 4-bit two's complement values from -7 to 7, which the decoder compands as it enters them (specification, section Decoder). The offsets 0x08C, 0x09C, 0x0AC and 0x0BC are not mapped.
+``ITER_LIMITS`` refuses a write that would leave any field at zero, and ``SENSE_TIMEOUT`` a write that would leave it at zero. The ``LLR_TABLE`` reset values are 0x000000C4 for hard tables, 0x0000EA26 for 2-bit tables and 0xFDCB1345 for 3-bit tables, identical for every page type. The 3-bit reset table enters the decoder as 7, 5, 3 and 1 for H = 0. Entries are 4-bit two's complement values from -7 to 7, which the decoder compands as it enters them (specification, section Decoder). The offsets 0x08C, 0x09C, 0x0AC and 0x0BC are not mapped.
 
 ``DEFECT_SIZE`` values above 20 and the table entry -8 are stored as written. They are reserved, and the tables of the channel model never use -8.
 

@@ -93,7 +93,7 @@ module bs_apb_regs (
   localparam logic [DEFECT_SIZE_W-1:0] DEFECT_SIZE_RESET = 5'd10;
   localparam logic [31:0] LLR_HARD_RESET = 32'h000000C4;
   localparam logic [31:0] LLR_SOFT2_RESET = 32'h0000EA26;
-  localparam logic [31:0] LLR_SOFT3_RESET = 32'hFDB91357;
+  localparam logic [31:0] LLR_SOFT3_RESET = 32'hFDCB1345;
 
   // APB STATE
   typedef enum logic [1:0] {

@@ -83,7 +83,7 @@ package bs_dec_model_pkg;
       for (int page = 0; page < 4; page++) begin
         result[page].hard  = 8'hC4;
         result[page].soft2 = 16'hEA26;
-        result[page].soft3 = 32'hFDB91357;
+        result[page].soft3 = 32'hFDCB1345;
       end
       return result;
     endfunction

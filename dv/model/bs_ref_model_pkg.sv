@@ -32,7 +32,7 @@ package bs_ref_model_pkg;
   localparam logic [31:0] RESET_SENSE_TIMEOUT = 32'h0010_0000;
   localparam logic [31:0] RESET_LLR_HARD = 32'h0000_00C4;
   localparam logic [31:0] RESET_LLR_SOFT2 = 32'h0000_EA26;
-  localparam logic [31:0] RESET_LLR_SOFT3 = 32'hFDB9_1357;
+  localparam logic [31:0] RESET_LLR_SOFT3 = 32'hFDCB_1345;
 
   // SENSE FAULTS
   typedef enum int {

@@ -45,7 +45,7 @@ package bs_ref_regs_pkg;
 
   localparam logic [31:0] LLR_HARD_RESET = 32'h000000C4;
   localparam logic [31:0] LLR_SOFT2_RESET = 32'h0000EA26;
-  localparam logic [31:0] LLR_SOFT3_RESET = 32'hFDB91357;
+  localparam logic [31:0] LLR_SOFT3_RESET = 32'hFDCB1345;
 
   // MATRIX CHECK CODES
   localparam int unsigned CHECK_NONE = 0;

@@ -295,7 +295,7 @@ task automatic regs_test_reset_values();
   if (data != 32'h8) tb_error($sformatf("regs: STATUS 0x%08h after the flush", data));
   for (int unsigned page_type = 0; page_type < 4; page_type++) begin
     regs_read(16'(llr_address(page_type, 2)), data, 0);
-    if (data != 32'hFDB91357) tb_error($sformatf("regs: 3-bit table %0d 0x%08h", page_type, data));
+    if (data != 32'hFDCB1345) tb_error($sformatf("regs: 3-bit table %0d 0x%08h", page_type, data));
   end
   regs_check_irq();
   if (irq !== 1'b0) tb_error("regs: irq set after reset");
