@@ -27,5 +27,7 @@ Design weaknesses
 
 - Layout has not been run. After synthesis the whole block meets 480 MHz at the slow corner with only 67 ps of raw slack (153 ps by the synthesis tool's layout estimate), and small figures move between runs because the tool trades spare time for area. The decoder alone has 193 ps of raw slack and 270 ps by the layout estimate, since the coarse select of its rotators is decoded a stage earlier. Its latest path now runs from the last front-end stage into the check node.
 
+- At the FER operating point the decoder ends 6 of 1,000 frames (seed 7002, and 6 of seed 7001) with success on a codeword other than the one sent, where the floating-point rules of the study end none so. The CRC-32 check catches such a frame and the job moves to its next step. The cause in the fixed-point arithmetic has not been found.
+- Only the TLC middle-page 3-bit table was measured under the companded channel entry. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run.
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
