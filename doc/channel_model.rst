@@ -460,7 +460,7 @@ Check-node rules
 
 Layered offset min-sum in floating point already fails 1.40 times the reference, so in a third study we first compared check-node rules in floating point, on exact LLRs, with the layered schedule and the termination rule of the specification. ``dv/fer/layered.py`` holds the rules, and ``dv/fer/rules.py`` runs them on the study frames (``make fer-rules``, and ``make fer-rules FER_SEED=7002`` for the RTL frames). It caches the frames under ``build/fer/cache``. The rules were:
 
-- normalized min-sum, where every message is the minimum times a factor
+- normalized min-sum, where every message is the minimum times a factor, alone or followed by an offset
 - a spread correction, where the edges other than idx take an extra offset from a small table indexed by min2 - min1. This is where box-plus differs most from min-sum. With a step of 0.5 LLR units the table 0.45, 0.3, 0.2, 0.1 follows ln(1 + exp(-d)).
 - self-corrected min-sum, where a Q whose sign changed since the last iteration enters the check node as zero. The other edges of the row then get a zero message, while the edge itself still gets the message of the others.
 
@@ -516,7 +516,7 @@ Self-correction needs the old hard decision of Q. We keep the sign product S of 
 
 The first two rows are from the second study. The reference fails 59 of these frames. Two rules bring layered min-sum clearly under the reference: self-correction, where the record variant keeps almost all of the gain of the flag, and a factor of 7/8 with a small offset. Together they fail only 26 frames, the best floating-point figure of the study. Normalization alone and the spread correction with a small base offset are worse than a plain offset, and a spread on top of self-correction gains only 3 frames. We took self-correction to fixed point, where it meets the target alone. With magnitudes of at most 15 APP LSBs, a factor of 7/8 made of a shift and a subtraction changes only magnitudes of 8 and more, so in fixed point it would act as one more offset step on large magnitudes. It was not measured there.
 
-The limit check column counts a frame as decoded when its final hard decisions at the limit have a zero syndrome, even though its last 16 passes were not all clean. Such frames are few (3 of 46 for the record variant, 5 of 59 in fixed point), so the specification keeps its termination rule, which needs no syndrome pass over the final word.
+The limit check column counts a frame as decoded when its final hard decisions at the limit have a zero syndrome, even though its last 16 passes were not all clean. Such frames are few (2 of 46 for the record variant, 5 of 59 in fixed point), so the specification keeps its termination rule, which needs no syndrome pass over the final word.
 
 We then took the record variant to fixed point, with the companding and the floor of the second study, the offset of 1 APP LSB (about 0.73 LLR units, near the best floating-point offset) and the table 6 4 3 1. ``minsum_fixed.py`` and the bit-exact model of the decoder testbench hold it as the specification's arithmetic.
 
