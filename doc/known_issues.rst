@@ -14,7 +14,7 @@ Features not yet built
 Verification weaknesses
 -----------------------
 
-- The team's matrix never stalls the decoder, because layers that share a column are at least three apart in its schedule. Only ``dec_hazard`` and ``dec_shapes``, which reorder the matrix, exercise the scoreboard.
+- The team's matrix stalls the decoder only at a frame switch after an early end, because layers that share a column are at least three apart in its schedule. Only ``dec_hazard`` and ``dec_shapes``, which reorder the matrix, exercise the scoreboard within a frame. ``STALL_CYCLES`` is not predicted by any testbench.
 - The top-level testbench does not check that ready slots reach the decoder in ready order or that the formatter serves slots in request order. ``STALL_CYCLES`` is measured but never predicted, and statistics are compared only when the block is idle.
 - The flash model keeps 64 cycles clear on each side of the sense timeout, so an off-by-one in the timer would not be caught.
 - The same-cycle rules of the interface note (a take meeting a submit, a push meeting a pop) are reached only by chance, and statistic saturation is not tested.

@@ -244,7 +244,7 @@ A frame at its limit stops with the issue of the last edge of its last pass, and
 Budget
 ~~~~~~
 
-At 10 iterations a frame of 576 edges needs 5,760 issue cycles. The throughput target of 300 MB/s of user data at 4,092 bytes a codeword and 480 MHz allows 6,547 cycles a codeword, which leaves 787 cycles for hazard stalls and the frame switch. The team's schedule keeps any two layers that share a column at least three layer passes apart, so its matrix never stalls the decoder.
+At 10 iterations a frame of 576 edges needs 5,760 issue cycles. The throughput target of 300 MB/s of user data at 4,092 bytes a codeword and 480 MHz allows 6,547 cycles a codeword, which leaves 787 cycles for hazard stalls and the frame switch. The team's schedule keeps any two layers that share a column at least three layer passes apart, so its matrix never stalls the decoder within a frame or at a switch at the limit. After an early end the new frame's layer 0 can wait for a column of a pass still draining, by up to d + 7 cycles by the rules under Hazard timing (43 on the team's matrix).
 
 Output formatter
 ----------------
