@@ -176,7 +176,7 @@ The mapper turns the planes of 256 lanes of one block column into channel LLRs i
 Decoder
 -------
 
-The decoder runs layered offset min-sum on one frame at a time, one circulant (edge) per cycle across 256 lanes. A front end reads and a back end writes, and the two overlap across layers, so layer k+1 is read while layer k is written.
+The decoder runs layered offset min-sum with self-correction on one frame at a time, one circulant (edge) per cycle across 256 lanes. A front end reads and a back end writes, and the two overlap across layers, so layer k+1 is read while layer k is written.
 
 Arithmetic
 ~~~~~~~~~~
@@ -185,17 +185,21 @@ Conventions: a circulant of layer k at block column c with shift s connects chec
 
 The matrix RAM holds edges 0 to E-1 in schedule order. Layer k (0 to 15) is the k-th run of edges closed by an entry with ``last`` set, and the position p of an edge inside its layer counts from 0. The channel LLR L(c, j) is the mapper's output for bit (c, j).
 
-The state of a frame is APP(c, j) for every bit, a record of min1, min2 (4-bit unsigned) and idx (6-bit edge position) per layer k and row r, and a sign sgn(e, r) per edge e and row r.
+The state of a frame is APP(c, j) for every bit, a record of min1, min2 (4-bit unsigned), idx (6-bit edge position) and the sign product S per layer k and row r, and a sign sgn(e, r) per edge e and row r.
+
+A channel LLR enters the APP companded. E(n) is 0, 1, 2, 3, 5, 7, 10 and 14 for n = 0 to 7, and E(8) = 14, so a table entry of -8 enters as -14. The offset of steps 2 and 6 never takes a nonzero magnitude below 1: off(m) = max(m - offset, min(m, 1)).
 
 Layer pass t (t = 0, 1, 2 and so on) processes layer k = t mod 16 in iteration i = t div 16. For every row r of layer k, with the layer's edges at positions p = 0 to d-1, each with column c_p, shift s_p, edge number e_p and bit b_p = (c_p, (r + s_p) mod 256):
 
-1. a_p = APP(b_p), except on the first touch of column c_p in the frame (i = 0 and no earlier layer pass of this frame contains c_p), where a_p is L(b_p) sign-extended.
-2. R_old_p = 0 when i = 0. Otherwise, with m = min2(k, r) when p = idx(k, r) and m = min1(k, r) otherwise, mag = max(m - offset, 0), and R_old_p = -mag when sgn(e_p, r) = 1, else mag.
-3. Q_p = sat6(a_p - R_old_p), and |Q|_p = min(abs(Q_p), 15).
+1. a_p = APP(b_p), except on the first touch of column c_p in the frame (i = 0 and no earlier layer pass of this frame contains c_p), where a_p = E(abs(L(b_p))), negated when L(b_p) < 0. A masked bit (L = 0) enters as 0.
+2. R_old_p = 0 when i = 0. Otherwise, with m = min2(k, r) when p = idx(k, r) and m = min1(k, r) otherwise, mag = off(m), and R_old_p = -mag when sgn(e_p, r) = 1, else mag.
+3. Q_p = sat6(a_p - R_old_p), and |Q|_p = min(abs(Q_p), 15), except that |Q|_p = 0 when Q_p is erased. Q_p is erased when i > 0, its old message was not zero for certain, and its sign changed: z = min1(k, r) when p = idx(k, r) and z = min2(k, r) otherwise is not 0, and hd(Q_p) differs from S(k, r) ^ sgn(e_p, r), which is the hard decision of Q_p in the last iteration. Steps 2 and 3 read the record as it was before this pass.
 4. Starting from min1 = 15, min2 = 15 and idx = 0, for p = 0 to d-1 in order: when |Q|_p < min1, then min2 = min1, min1 = |Q|_p and idx = p. Otherwise, when |Q|_p < min2, then min2 = |Q|_p.
-5. S is the XOR over p of hd(Q_p).
-6. For every p, with m = min2 when p = idx and min1 otherwise, mag = max(m - offset, 0) and sgnR = S ^ hd(Q_p): R_new_p = -mag when sgnR = 1, else mag. Then APP(b_p) = sat6(Q_p + R_new_p) and sgn(e_p, r) = sgnR.
-7. The record (min1, min2, idx) of (k, r) is stored.
+5. S is the XOR over p of hd(Q_p), erased or not.
+6. For every p, with m = min2 when p = idx and min1 otherwise, mag = off(m) and sgnR = S ^ hd(Q_p): R_new_p = -mag when sgnR = 1, else mag. Then APP(b_p) = sat6(Q_p + R_new_p) and sgn(e_p, r) = sgnR.
+7. The record (min1, min2, idx, S) of (k, r) is stored.
+
+An erased Q_p enters the check node as zero, so the other edges of the row get a zero message, while its own edge gets the message of the others. Because S counts the sign of every Q, S ^ sgn(e_p, r) gives back the old hard decision of every edge, erased or not, and no flag per edge is kept.
 
 The layer pass has zero parity when, for every row r, the XOR over p of hd(a_p) is 0. It flips when any write of step 6 gives hd(APP(b_p)) different from hd(a_p).
 
@@ -218,10 +222,29 @@ The result is exactly that of processing the layer passes one after another as a
 - Frame switch: the layer pass in progress finishes issuing, then the next frame starts. Passes issued after the ending pass still drain through the back end without writing X. First-touch reads of the next frame obey the scoreboard too, which keeps the write order of every column.
 - The result of a frame (slot, success, iterations) is reported only after every X write of that frame has been done.
 
+Hazard timing
+^^^^^^^^^^^^^
+
+Cycles are counted at the issue stage, and an edge issues in the cycle it leaves the head of the fetch queue. For a layer pass of d edges whose last edge issues in cycle L, the edge at position p writes its sign in cycle L + 9 + p and its APP value and X bit in cycle L + 12 + p, whenever its own issue happened. Its column is marked from the cycle after its issue up to cycle L + 11 + p, so a later edge of that column can issue from cycle L + 12 + p. For example, when two consecutive passes share a column at positions p and p', and nothing else holds the second pass, its edge waits 11 + p - p' cycles when that is positive. The pass's record is written in cycles L + 9 to L + 12, and its decision under Termination is taken in cycle L + d + 11.
+
+An edge at the head of the queue issues unless one of these holds it:
+
+- its column is marked
+- it is the last edge of a pass, and fewer than d cycles have passed since the last edge of the pass before it issued, d being the edge count of that pass. This also holds across a frame switch.
+- it is the first edge of a pass of iteration 1 or later, and the pass's record has not been loaded. The record of pass t + 1 is read from the record RAM in the first four cycles from F + 3 in which the RAM is not written, where F is the cycle in which the first edge of pass t issued. The first edge of pass t + 1 can issue from the cycle after the fourth read.
+
+``STALL_CYCLES`` counts every cycle in which a running frame has an edge at the head of the queue and does not issue it, except the cycle in which the frame stops. A cycle without an edge at the head is not a stall. The queue supplies one edge a cycle except in these cases:
+
+- A start accepted in cycle D while the decoder is idle loads the frame in cycle D + 1, and its first edge is at the head in cycle D + 4.
+- In the first frame after the decoder was idle, the queue learns the number of edges. When the edge that closes layer 15 issues in cycle X, the next edge is at the head in cycle X + 3.
+- When a frame stops early with another frame waiting, the queue is fetched again from edge 0, unless the next pass of the stopped frame was of layer 0. The new frame's first edge is then at the head in cycle S + 3, and otherwise in S + 1, where S is the cycle in which the frame stops.
+
+A frame at its limit stops with the issue of the last edge of its last pass, and a waiting frame is loaded in that cycle, so its first edge can issue in the next cycle. A frame that ends early, on the decision of pass t taken in cycle L + d + 11, stops in the first cycle from L + d + 12 in which no pass of it is partly issued. Passes whose first edge issued by cycle L + d + 11 are issued whole, and no later pass is. A waiting frame is loaded in the cycle the old frame stops. The new frame's edges obey the marks left by the passes still draining, but no record wait applies until its pass 16.
+
 Budget
 ~~~~~~
 
-At 10 iterations a frame of 576 edges needs 5,760 issue cycles. The throughput target of 300 MB/s of user data at 4,092 bytes a codeword and 480 MHz allows 6,547 cycles a codeword, which leaves 787 cycles for hazard stalls and the frame switch. The team's schedule keeps any two layers that share a column at least three layer passes apart, so its matrix never stalls the decoder.
+At 10 iterations a frame of 576 edges needs 5,760 issue cycles. The throughput target of 300 MB/s of user data at 4,092 bytes a codeword and 480 MHz allows 6,547 cycles a codeword, which leaves 787 cycles for hazard stalls and the frame switch. The team's schedule keeps any two layers that share a column at least three layer passes apart, so its matrix never stalls the decoder within a frame or at a switch at the limit. After an early end the new frame's layer 0 can wait for a column of a pass still draining, by up to d + 7 cycles by the rules under Hazard timing (43 on the team's matrix).
 
 Output formatter
 ----------------

@@ -35,7 +35,7 @@ Decoder tests
    * - ``dec_positions``
      - back-to-back frames that end at each of the 16 layer positions, with a cycle watchdog (DR1)
    * - ``dec_flip``
-     - a flip in the layer pass after the ending pass (DR2)
+     - a flip in the layer pass after the ending pass (DR2), on frames that a bounded search with the model finds when the test runs
    * - ``dec_hazard``
      - a schedule reordered so that consecutive layers share columns, forcing scoreboard stalls
    * - ``dec_full_limit``
@@ -47,7 +47,7 @@ Decoder tests
    * - ``dec_random_init``
      - ``dec_random`` from a random initial state
    * - ``dec_extreme``
-     - all-erased input, the all-ones word, maximum-magnitude tables
+     - all-erased input, the all-ones word, maximum-magnitude tables, table entries of -8
    * - ``dec_statistics``
      - the decoder's statistic pulses against the model
    * - ``dec_throughput``
