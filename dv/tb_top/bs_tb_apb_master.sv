@@ -26,6 +26,11 @@ module bs_tb_apb_master #(
 
   bit busy = 1'b0;
   int unsigned wait_count;
+  int unsigned release_waiters = 0;  // transfers waiting to start in the first cycle after reset
+  int unsigned cancelled = 0;  // transfers cut by a reset and started again after it
+  bit cut_by_reset = 1'b0;  // the bus was dropped in reset for a transfer at release
+  bit low_before = 1'b0;  // rst_n was low at the previous edge
+  bit release_on_time = 1'b0;  // the last transfer at release had its setup phase right after reset
 
   initial begin
     cycle = 0;
@@ -39,6 +44,7 @@ module bs_tb_apb_master #(
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+  always @(posedge clk) low_before <= (rst_n !== 1'b1);
 
   // TRANSFER
   // Every line is driven with blocking assignments at the falling edge and every response is
@@ -52,55 +58,93 @@ module bs_tb_apb_master #(
     int unsigned waited;
     int unsigned held;
     bit          hung;
+    bit          cut;
 
-    while (busy) @(negedge clk);
-    busy = 1'b1;
-
+    // A transfer at release claims the first cycle after the next reset, whoever holds the bus.
+    // A transfer that sits in that reset gives the bus up and starts again after the claim.
     if (at_release) begin
+      release_waiters++;
       while (rst_n !== 1'b0) @(negedge clk);
       while (rst_n !== 1'b1) @(negedge clk);
-    end else begin
-      if ($realtime != end_time) @(negedge clk);
-      idle = (idle_max == 0) ? 0 : $urandom_range(idle_max);
-      repeat (idle) @(negedge clk);
+      release_waiters--;
+      if (busy) protocol_error("bus still held in the first cycle after reset");
+      while (busy) @(negedge clk);
+      busy = 1'b1;
     end
 
-    // setup phase
-    psel = 1'b1;
-    penable = 1'b0;
-    pwrite = write;
-    paddr = addr;
-    pwdata = write ? data : 32'($urandom);
-    pstrb = write ? strb : 4'b0000;
-    pprot = 3'($urandom);
-    last_saw_reset = 1'b0;
-    @(posedge clk);
-    if (rst_n !== 1'b1) last_saw_reset = 1'b1;
-    @(negedge clk);
-
-    // access phase
-    penable = 1'b1;
-    waited = 0;
-    held = 0;
-    hung = 1'b0;
     forever begin
-      @(posedge clk);
-      if (rst_n !== 1'b1) begin
-        last_saw_reset = 1'b1;
-        held++;
-        if (held > RESET_LIMIT) begin
-          hung = 1'b1;
-          break;
+      if (!at_release) begin
+        while (busy || release_waiters != 0) @(negedge clk);
+        busy = 1'b1;
+        if ($realtime != end_time) @(negedge clk);
+        idle = (idle_max == 0) ? 0 : $urandom_range(idle_max);
+        while (idle > 0 && release_waiters == 0) begin
+          @(negedge clk);
+          idle--;
         end
-      end else if (pready === 1'b1) begin
-        break;
-      end else begin
-        waited++;
-        if (waited > WAIT_LIMIT) begin
-          hung = 1'b1;
-          break;
+        if (release_waiters != 0) begin
+          busy = 1'b0;
+          continue;
         end
       end
+
+      // setup phase
+      psel = 1'b1;
+      penable = 1'b0;
+      pwrite = write;
+      paddr = addr;
+      pwdata = write ? data : 32'($urandom);
+      pstrb = write ? strb : 4'b0000;
+      pprot = 3'($urandom);
+      last_saw_reset = 1'b0;
+      cut = 1'b0;
+      @(posedge clk);
+      if (at_release) release_on_time = (rst_n === 1'b1) && low_before;
+      if (rst_n !== 1'b1) begin
+        last_saw_reset = 1'b1;
+        cut = !at_release && release_waiters != 0;
+      end
+      if (!cut) @(negedge clk);
+
+      // access phase
+      if (!cut) penable = 1'b1;
+      if (at_release) cut_by_reset = 1'b0;
+      waited = 0;
+      held = 0;
+      hung = 1'b0;
+      while (!cut) begin
+        @(posedge clk);
+        if (rst_n !== 1'b1) begin
+          last_saw_reset = 1'b1;
+          held++;
+          if (!at_release && release_waiters != 0) begin
+            cut = 1'b1;
+          end else if (held > RESET_LIMIT) begin
+            hung = 1'b1;
+            break;
+          end
+        end else if (pready === 1'b1) begin
+          break;
+        end else begin
+          waited++;
+          if (waited > WAIT_LIMIT) begin
+            hung = 1'b1;
+            break;
+          end
+        end
+      end
+
+      // The bus is dropped at the clock edge itself, in reset, so that it is free before the
+      // claimed cycle even when the reset lasts a single cycle.
+      if (cut) begin
+        cut_by_reset = 1'b1;
+        cancelled++;
+        psel = 1'b0;
+        penable = 1'b0;
+        busy = 1'b0;
+        continue;
+      end
+      break;
     end
 
     if (hung) begin
@@ -165,7 +209,7 @@ module bs_tb_apb_master #(
   endproperty
 
   property setup_then_access;
-    @(posedge clk) psel && !penable |=> psel && penable && $stable(
+    @(posedge clk) psel && !penable |=> cut_by_reset || psel && penable && $stable(
         paddr
     ) && $stable(
         pwrite
@@ -178,8 +222,9 @@ module bs_tb_apb_master #(
     );
   endproperty
 
+  // A transfer given up in reset for a transfer at release ends without its access phase.
   property stable_while_waiting;
-    @(posedge clk) psel && penable && !(pready && rst_n) |=> psel && penable && $stable(
+    @(posedge clk) psel && penable && !(pready && rst_n) |=> cut_by_reset || psel && penable && $stable(
         paddr
     ) && $stable(
         pwrite

@@ -465,6 +465,23 @@ task automatic test_flow_same_codeword();
   flow_expect_count("OK", flow_count(STATUS_OK), 6);
 endtask
 
+// Matrix window reads back to back, from a process that does not take the harness's bus lock.
+// Each read has wait states, so a reset that starts after its setup phase meets it.
+task automatic flow_bus_traffic(int unsigned count);
+  logic [31:0] value;
+  logic        err;
+  for (int n = 0; n < count; n++) apb.read(ADDR_MATRIX + 16'(4 * n), value, err);
+endtask
+
+task automatic flow_wait_matrix_setup();
+  do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b0 && paddr >= ADDR_MATRIX));
+endtask
+
+task automatic flow_check_release(string what);
+  if (!apb.release_on_time)
+    tb_error({what, " did not start its setup phase in the first cycle after reset"});
+endtask
+
 // Reset alone, then an APB access and a sense beat in the first cycle after it.
 task automatic test_flow_reset_idle();
   logic [29:0] key;
@@ -475,20 +492,23 @@ task automatic test_flow_reset_idle();
   for (int n = 0; n < 3; n++) flow_job(RBER_HARD, STEP_HARD, STEP_MASK, key, tag);
   flow_finish();
 
-  // Hold the bus lock over each reset below. A background pop that straddles the reset keeps the
-  // bus past the release, and the transfer at release then waits for a reset that never comes.
+  // Another process keeps the bus busy across each reset below, so the transfer at release has
+  // to take the first cycle from a transfer that sits in the reset.
   flash.beat_at_release = 1'b1;
-  lock_apb();
   fork
-    reset_dut($urandom_range(20, 1));
+    flow_bus_traffic(40);
     begin
-      apb.read_at_release(16'h0000, value, err);
-      if (err !== 1'b0 || value != 32'h4253_4C44)
-        tb_error($sformatf("ID read in the first cycle after reset gives 0x%08h err %b", value, err
-                 ));
+      flow_wait_matrix_setup();
+      fork
+        reset_dut($urandom_range(20, 1));
+        apb.read_at_release(16'h0000, value, err);
+      join
     end
   join
-  apb_lock = 1'b0;
+  flow_check_release("ID read");
+  if (err !== 1'b0 || value != 32'h4253_4C44)
+    tb_error($sformatf("ID read in the first cycle after reset gives 0x%08h err %b", value, err));
+  if (apb.cancelled == 0) tb_error("no transfer sat in the first reset");
   reg_read_ok(ADDR_STATUS, value);
   if (value[0] || value[2] || value[12:8] != 0 || value[20:16] != 0)
     tb_error($sformatf("STATUS after reset is 0x%08h", value));
@@ -504,15 +524,19 @@ task automatic test_flow_reset_idle();
   wait_cycles($urandom_range(200, 20));
   if (sense_flush_req !== 1'b1) tb_error("sense_flush_req not held while the flush is open");
   flash.ack_flush_enable = 1'b1;
-  lock_apb();
   fork
-    reset_dut(3);
+    flow_bus_traffic(40);
     begin
-      apb.write_at_release(ADDR_IRQ_ENABLE, 32'h0000_0005, 4'hF, err);
+      flow_wait_matrix_setup();
+      fork
+        reset_dut(3);
+        apb.write_at_release(ADDR_IRQ_ENABLE, 32'h0000_0005, 4'hF, err);
+      join
+      flow_check_release("IRQ_ENABLE write");
       if (err !== 1'b0) tb_error("IRQ_ENABLE write in the first cycle after reset refused");
     end
   join
-  apb_lock = 1'b0;
+  if (apb.cancelled < 2) tb_error("no transfer sat in the second reset");
   reg_read_ok(ADDR_IRQ_ENABLE, value);
   if (value != 32'h0000_0005) tb_error($sformatf("IRQ_ENABLE reads 0x%08h after its write", value));
   reg_write_ok(ADDR_IRQ_ENABLE, 32'h0);

@@ -908,6 +908,7 @@ task automatic regs_test_reset();
     reset_dut($urandom_range(2, 10));
     apb.read_at_release(addr, data, error);
   join
+  if (!apb.release_on_time) tb_error("regs: the read at release missed the first cycle");
   regs_model.reset(1'b1);
   regs_model.now = apb.last_end_cycle;
   if (!regs_model.check_read(addr, data, error))
@@ -924,6 +925,7 @@ task automatic regs_test_reset();
       reset_dut($urandom_range(1, 6));
       apb.write_at_release(addr, data, 4'hF, error);
     join
+    if (!apb.release_on_time) tb_error("regs: the write at release missed the first cycle");
     regs_model.reset(1'b1);
     regs_model.now = apb.last_end_cycle;
     if (!regs_model.check_write(addr, data, 4'hF, error)) begin
