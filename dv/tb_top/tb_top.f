@@ -20,4 +20,5 @@ dv/tb_top/bs_tb_apb_master.sv
 dv/tb_top/bs_tb_flash_model.sv
 dv/tb_top/bs_tb_out_sink.sv
 dv/tb_top/bs_tb_dram_slave.sv
+dv/tb_top/bs_tb_order_monitor.sv
 dv/tb_top/tb_top.sv

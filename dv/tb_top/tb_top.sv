@@ -244,6 +244,41 @@ module tb_top;
       .m_axi_rlast  (m_axi_rlast)
   );
 
+  // ORDER OF DISPATCH AND DRAIN
+  // The scheduler's links are watched inside the block. Until the defect-map cache is built the
+  // block answers every lookup itself, so the lookup inputs are tied off.
+  bs_tb_order_monitor order (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rx_done_valid     (dut.rx_link.done_valid),
+      .rx_done_slot      (dut.rx_link.done_slot),
+      .rx_done_status    (dut.rx_link.done_status),
+      .rx_done_erased    (dut.rx_link.done_erased),
+      .dec_start_valid   (dut.dec_link.start_valid),
+      .dec_start_ready   (dut.dec_link.start_ready),
+      .dec_start_slot    (dut.dec_link.start_slot),
+      .dec_start_mode    (dut.dec_link.start_mode),
+      .dec_start_use_mask(dut.dec_link.start_use_mask),
+      .dec_done_valid    (dut.dec_link.done_valid),
+      .dec_done_slot     (dut.dec_link.done_slot),
+      .dec_done_success  (dut.dec_link.done_success),
+      .drain_cmd_valid   (dut.drain_link.cmd_valid),
+      .drain_cmd_ready   (dut.drain_link.cmd_ready),
+      .drain_cmd_op      (dut.drain_link.cmd_op),
+      .drain_cmd_slot    (dut.drain_link.cmd_slot),
+      .drain_done_valid  (dut.drain_link.done_valid),
+      .drain_done_slot   (dut.drain_link.done_slot),
+      .drain_done_crc_ok (dut.drain_link.done_crc_ok),
+      .defect_present    (1'b0),
+      .lookup_valid      (1'b0),
+      .lookup_ready      (1'b0),
+      .lookup_prefetch   (1'b0),
+      .lookup_tid        ('0),
+      .result_valid      (1'b0),
+      .result_tid        ('0),
+      .result_outcome    (2'd0)
+  );
+
   // HARNESS STATE
   bs_ref_model model;
   int          tb_errors = 0;
@@ -273,6 +308,7 @@ module tb_top;
     while (flash.errors_q.size() > 0) tb_error(flash.errors_q.pop_front());
     while (sink.errors_q.size() > 0) tb_error(sink.errors_q.pop_front());
     while (dram.errors_q.size() > 0) tb_error(dram.errors_q.pop_front());
+    while (order.errors_q.size() > 0) tb_error(order.errors_q.pop_front());
   endfunction
 
   always @(posedge clk) begin
@@ -532,6 +568,15 @@ module tb_top;
     repeat (count) @(posedge clk);
   endtask
 
+  // A slot still waiting for the decoder or the formatter at the end is a lost request, unless
+  // the test ends in reset.
+  function automatic void check_order_end();
+    string waiting = order.waiting();
+    $display("order: %0d dispatches, %0d formatter commands, %0d same-cycle requests",
+             order.dispatches, order.drains, order.ties);
+    if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});
+  endfunction
+
   // END OF TEST
   task automatic finish_test();
     if (finishing) return;
@@ -540,6 +585,7 @@ module tb_top;
     if (model.outstanding() != 0)
       tb_error($sformatf("%0d jobs never completed:%s", model.outstanding(), model.pending_list()));
     tb_errors += apb.errors;
+    check_order_end();
     $display(
         "%0t test %s seed %0d: %0d jobs, %0d packets, %0d sense requests, %0d timed out (%0d by the guard), %0d packets to drop, %0d errors",
         $time, test_name, seed, model.jobs.size(), sink.packets, flash.requests, flash.late_reads,
@@ -585,6 +631,7 @@ module tb_top;
     model = new();
     flash.model = model;
     sink.model = model;
+    order.model = model;
     pool_size = flash.load_pool(pool_path);
     if (pool_size < 0) pool_size = 0;
     $display("test %s seed %0d pool %s (%0d words)", test_name, seed, pool_path, pool_size);
