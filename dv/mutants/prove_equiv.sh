@@ -98,7 +98,8 @@ prove() {
 
 # PROOFS
 # Each proof has a control, a line change on the same logic that really changes behaviour. The
-# control must not be proved, or the setup proves nothing.
+# control must end with a counterexample. A control that is proved or left undecided shows that
+# the setup cannot tell a fault from an equivalent change, so the proof counts as not run.
 failed=0
 for id in "${ids[@]}"; do
   work=$build/$id
@@ -117,8 +118,8 @@ for id in "${ids[@]}"; do
     echo "$id control: $change"
     result=$(prove "$work/control" "$id")
     case "$result" in
-      FAIL | UNKNOWN) echo "$id control: not proved ($result), as it must be" ;;
-      *) echo "$id control: $result, see $work/control" >&2; failed=1 ;;
+      FAIL) echo "$id control: refuted with a counterexample, as it must be" ;;
+      *) echo "$id control: $result instead of a counterexample, so $id counts as not run, see $work/control" >&2; failed=1 ;;
     esac
   else
     echo "$id: no control.tsv" >&2

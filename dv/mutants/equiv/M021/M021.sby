@@ -1,8 +1,10 @@
 [options]
 mode prove
 # The two copies differ only in the zero counts of slots not armed since reset, which the miter
-# states as assertions. k-induction over them proves the miter without a bound.
-depth 2
+# states as assertions. k-induction over them proves the miter without a bound. The depth also
+# bounds the base case, and the control's fault first shows two cycles after reset, so a depth
+# under 3 leaves the control undecided.
+depth 3
 
 [engines]
 smtbmc bitwuzla
