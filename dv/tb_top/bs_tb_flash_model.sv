@@ -94,6 +94,19 @@ module bs_tb_flash_model
   bit               stalled_drop = 1'b0;  // reported once a test
   bit               trace = 1'b0;
 
+  // EXACT GAPS
+  // A read of a key set here gets exactly the given number of cycles without a beat, either
+  // between its acceptance and its first beat (beat 0) or after the given beat. The outcome
+  // follows from the gap alone: SENSE_TIMEOUT or more idle cycles time the read out.
+  typedef struct {
+    int unsigned gap;
+    int unsigned after_beat;
+  } exact_gap_t;
+
+  exact_gap_t       exact_gaps[logic [KEY_W-1:0]];
+  exact_gap_t       gap_of[int unsigned];  // by record serial
+  int unsigned      exact_gap_reads = 0;  // gaps seen exactly as planned
+
   function automatic bit has_old_pending();
     foreach (pending[i]) begin
       if (pending[i].pre_reset) return 1'b1;
@@ -424,6 +437,7 @@ module bs_tb_flash_model
     endcase
 
     if (rec.fault.kind == FAULT_LATE) declare_late(rec);
+    if (exact_gaps.exists(rec.key)) plan_exact_gap(rec);
 
     if (rec.fault.kind == FAULT_WRONG_TID) begin
       stray_packet = new();
@@ -439,6 +453,36 @@ module bs_tb_flash_model
       pending.push_back(stray_packet);
     end
     pending.push_back(rec);
+  endfunction
+
+  function automatic void plan_exact_gap(bs_sense_record rec);
+    exact_gap_t plan = exact_gaps[rec.key];
+    exact_gaps.delete(rec.key);
+    if (plan.after_beat >= rec.send_beats) plan.after_beat = rec.send_beats - 1;
+    gap_of[rec.serial] = plan;
+    if (plan.after_beat != 0) return;
+    rec.ready_cycle = cycle + plan.gap;
+    if (plan.gap >= timeout_cycles) begin
+      rec.result = READ_TIMED_OUT;
+      rec.counted_drop = 1'b1;
+      late_reads++;
+      if (model != null) model.observe_read_end(rec);
+    end
+  endfunction
+
+  function automatic bit exact(bs_sense_record rec);
+    return rec != null && gap_of.exists(rec.serial);
+  endfunction
+
+  // The first beat after a planned gap checks that the block took no beat in between.
+  function automatic void check_exact_gap(int unsigned taken);
+    exact_gap_t  plan = gap_of[active.serial];
+    longint      idle = cycle - active.last_activity - 1;
+    if (taken != plan.after_beat) return;
+    if (idle != plan.gap)
+      fail($sformatf("tid 0x%02h: %0d idle cycles before beat %0d, %0d planned", active.send_tid,
+                     idle, taken, plan.gap));
+    else exact_gap_reads++;
   endfunction
 
   // The read times out in the block, and its packet, if sent, comes after the timeout.
@@ -510,7 +554,10 @@ module bs_tb_flash_model
     gap_left = 0;
     stall_at = active.send_beats + 1;
     stall_cycles = 0;
-    if (!active.pre_reset && active.result == READ_PENDING) begin
+    if (exact(active) && gap_of[active.serial].after_beat != 0) begin
+      stall_at = gap_of[active.serial].after_beat;
+      stall_cycles = gap_of[active.serial].gap;
+    end else if (!active.pre_reset && active.result == READ_PENDING) begin
       if (active.fault.kind == FAULT_STALL) begin
         stall_at = $urandom_range(active.send_beats - 1, 1);
         stall_cycles = active.fault.param;
@@ -528,13 +575,15 @@ module bs_tb_flash_model
   function automatic void guard_timeouts();
     foreach (pending[i]) begin
       if (!pending[i].stray && !pending[i].pre_reset && pending[i].result == READ_PENDING &&
+          !exact(pending[i]) &&
           cycle - pending[i].last_activity + TIMEOUT_GUARD >= timeout_cycles) begin
         forced_late++;
         declare_late(pending[i]);
       end
     end
     if (active != null && !active.stray && !active.pre_reset && active.result == READ_PENDING &&
-        cycle - active.last_activity + TIMEOUT_GUARD >= timeout_cycles && gap_left == 0)
+        !exact(active) && cycle - active.last_activity + TIMEOUT_GUARD >= timeout_cycles &&
+        gap_left == 0)
       fail($sformatf(
            "packet of tid 0x%02h held %0d cycles by the block, close to the timeout",
            active.send_tid,
@@ -692,6 +741,7 @@ module bs_tb_flash_model
         fail($sformatf("a beat of dropped packet tid 0x%02h was stalled", active.send_tid));
       end
       if (accepted) begin
+        if (exact(active)) check_exact_gap(active.beats_sent);
         active.beats_sent++;
         active.last_activity = cycle;
         if (active.pre_reset) active.beats_after_reset++;
@@ -700,7 +750,8 @@ module bs_tb_flash_model
           end_packet();
         end else if (beat == stall_at) begin
           gap_left = stall_cycles;
-          if (active.fault.kind == FAULT_STALL_TIMEOUT) begin
+          if (active.fault.kind == FAULT_STALL_TIMEOUT ||
+              exact(active) && stall_cycles >= timeout_cycles) begin
             active.result = READ_TIMED_OUT;
             active.timed_out_inside = 1'b1;
             late_reads++;
