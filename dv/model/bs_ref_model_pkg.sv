@@ -1,6 +1,7 @@
 package bs_ref_model_pkg;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_ref_stall_pkg::*;
 
   localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
   localparam int unsigned OUT_BEATS = DATA_BEATS + 1;  // data beats and the status beat
@@ -543,6 +544,7 @@ package bs_ref_model_pkg;
       job.last_iterations = dec.iterations;
       stat[STAT_DECODES]++;
       stat[STAT_ITERATIONS] += dec.iterations;
+      predict_stalls(job, limit);
       note($sformatf(
            "%s step %0d decode %s in %0d iterations",
            job.describe(),
@@ -740,6 +742,16 @@ package bs_ref_model_pkg;
         if (jobs[i].tag == tag) return jobs[i];
       end
       return null;
+    endfunction
+
+    // DECODER STALLS
+    // Stall cycles of every predicted decode if its frame runs alone, queued by slot. The
+    // harness takes them in dispatch order and knows whether the frame did run alone.
+    longint unsigned frame_stalls[NUM_SLOTS][$];
+
+    function void predict_stalls(bs_ref_job job, int unsigned limit);
+      if (job.slot < 0 || job.slot >= NUM_SLOTS) return;
+      frame_stalls[job.slot].push_back(isolated_frame_stalls(matrix_image, dec.end_pass, limit));
     endfunction
 
     function string pending_list();

@@ -68,6 +68,41 @@ module bs_tb_order_monitor
   logic [1:0]      result_kind[NUM_SLOTS];
   drain_op_e       drain_last_op[NUM_SLOTS];
 
+  // DECODER STALLS
+  // A frame whose start finds the decoder idle and long past its last frame runs alone, and the
+  // model's stall count for it is exact. Other frames are left to a lower bound.
+  localparam longint ALONE_AFTER = 200;  // cycles from the last result to a frame alone
+
+  longint unsigned stall_exact = 0;
+  int unsigned     stall_unknown = 0;  // frames since the last clear without an exact count
+  int unsigned     frames_alone = 0;
+  int unsigned     frames_running = 0;
+  longint          last_result = -ALONE_AFTER;
+
+  function automatic void frame_started(int unsigned slot);
+    bit alone = frames_running == 0 && cycle - last_result >= ALONE_AFTER;
+    bit known = model != null && model.frame_stalls[slot].size() > 0;
+    longint unsigned stalls = known ? model.frame_stalls[slot].pop_front() : 0;
+    if (alone && known) begin
+      stall_exact += stalls;
+      frames_alone++;
+    end else begin
+      stall_unknown++;
+    end
+    frames_running++;
+  endfunction
+
+  function automatic void frame_ended();
+    if (frames_running > 0) frames_running--;
+    last_result = cycle;
+  endfunction
+
+  // STAT_CLEAR leaves the frames in flight with part of their stalls counted.
+  function automatic void stats_cleared();
+    stall_exact = 0;
+    stall_unknown = frames_running;
+  endfunction
+
   function automatic void error(string text);
     errors_q.push_back($sformatf("order: %s", text));
   endfunction
@@ -75,6 +110,10 @@ module bs_tb_order_monitor
   function automatic void clear();
     ready_q.delete();
     drain_q.delete();
+    stall_exact = 0;
+    stall_unknown = 0;
+    frames_running = 0;
+    if (model != null) foreach (model.frame_stalls[s]) model.frame_stalls[s].delete();
     foreach (mask_pending[s]) begin
       mask_pending[s] = 1'b0;
       start_pending[s] = 1'b0;
@@ -238,8 +277,11 @@ module bs_tb_order_monitor
     if (rst_n !== 1'b1) begin
       clear();
     end else begin
-      if (dec_start_valid === 1'b1 && dec_start_ready === 1'b1)
+      if (dec_start_valid === 1'b1 && dec_start_ready === 1'b1) begin
         check_dispatch(dec_start_slot, dec_start_mode, dec_start_use_mask);
+        frame_started(dec_start_slot);
+      end
+      if (dec_done_valid === 1'b1) frame_ended();
       if (drain_cmd_valid === 1'b1 && drain_cmd_ready === 1'b1)
         check_drain(drain_cmd_slot, drain_cmd_op);
 

@@ -14,8 +14,10 @@ rtl/checkers/bs_output_formatter_checker.sv
 rtl/checkers/bs_output_formatter_bind.sv
 +incdir+dv/tb_top
 dv/model/bs_dec_model_pkg.sv
+dv/model/bs_ref_stall_pkg.sv
 dv/model/bs_ref_model_pkg.sv
 dv/model/bs_ref_regs_pkg.sv
+dv/tb_decoder/tb_decoder_pkg.sv
 dv/tb_top/bs_tb_apb_master.sv
 dv/tb_top/bs_tb_flash_model.sv
 dv/tb_top/bs_tb_out_sink.sv

@@ -539,7 +539,8 @@ module tb_top;
     for (int n = 0; n < NUM_STATS; n++) begin
       reg_read_ok(ADDR_STAT + 16'(4 * n), value);
       name = stat_e'(n);
-      if (n != STAT_STALL_CYCLES && value != 32'(model.stat[n]))
+      if (n == STAT_STALL_CYCLES) check_stall_cycles(value, 1'b1);
+      else if (value != 32'(model.stat[n]))
         tb_error($sformatf(
                  "STAT %0d (%s) is %0d, expected %0d", n, name.name(), value, model.stat[n]));
     end
@@ -555,6 +556,108 @@ module tb_top;
                model.cpl_expected.size() != 0,
                model.sense_error
                ));
+  endtask
+
+  // STATISTICS WHILE JOBS RUN
+  // Exact once idle. While jobs run, each statistic lies between the model's count when every
+  // job then in flight had finished and the model's count now, because the model predicts each
+  // event before the block can count it. A read of the statistics follows every finished job of
+  // the job-flow tests.
+  typedef struct {
+    longint unsigned stat[NUM_STATS];
+    int unsigned     open_serials[$];
+    int unsigned     epoch;
+  } stat_snapshot_t;
+
+  int unsigned     stat_epoch = 0;  // steps at every STAT_CLEAR and reset
+  stat_snapshot_t  stat_snapshots[$];
+  int unsigned     running_stat_checks = 0;
+  bit              running_stats_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      stat_epoch++;
+    end else if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+                 pslverr === 1'b0 && paddr == ADDR_STAT_CLEAR) begin
+      stat_epoch++;
+      order.stats_cleared();
+    end
+  end
+
+  // STALL_CYCLES is exact when every frame since the last clear ran alone, else bounded below.
+  function automatic void check_stall_cycles(logic [31:0] value, bit idle);
+    if (order.stall_unknown == 0 && value != 32'(order.stall_exact))
+      tb_error($sformatf("STAT STALL_CYCLES is %0d, expected %0d over %0d frames alone", value,
+                         order.stall_exact, order.frames_alone));
+    else if (value < 32'(order.stall_exact))
+      tb_error($sformatf("STAT STALL_CYCLES is %0d, below %0d of the frames that ran alone", value,
+                         order.stall_exact));
+  endfunction
+
+  function automatic void take_stat_snapshot();
+    stat_snapshot_t snapshot;
+    snapshot.stat  = model.stat;
+    snapshot.epoch = stat_epoch;
+    foreach (model.jobs[i]) begin
+      if (model.jobs[i].state != JOB_DONE && model.jobs[i].state != JOB_LOST)
+        snapshot.open_serials.push_back(model.jobs[i].serial);
+    end
+    stat_snapshots.push_back(snapshot);
+  endfunction
+
+  // The newest snapshot whose open jobs have all finished.
+  function automatic int settled_snapshot();
+    for (int i = stat_snapshots.size() - 1; i >= 0; i--) begin
+      bit settled = 1'b1;
+      if (stat_snapshots[i].epoch != stat_epoch) return -1;
+      foreach (stat_snapshots[i].open_serials[j]) begin
+        if (model.jobs[stat_snapshots[i].open_serials[j]].state != JOB_DONE) settled = 1'b0;
+      end
+      if (settled) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_stats_running();
+    logic [31:0]     value[NUM_STATS];
+    int unsigned     epoch = stat_epoch;
+    int              base;
+    longint unsigned low;
+    longint unsigned high;
+    stat_e           name;
+    lock_apb();
+    base = settled_snapshot();
+    take_stat_snapshot();
+    for (int n = 0; n < NUM_STATS; n++) begin
+      logic err;
+      apb.read(ADDR_STAT + 16'(4 * n), value[n], err);
+      if (err !== 1'b0) tb_error($sformatf("STAT %0d read ended with pslverr", n));
+    end
+    apb_lock = 1'b0;
+    if (epoch != stat_epoch || rst_n !== 1'b1) return;
+    running_stat_checks++;
+    for (int n = 0; n < NUM_STATS; n++) begin
+      name = stat_e'(n);
+      high = model.stat[n];
+      low  = (base >= 0) ? stat_snapshots[base].stat[n] : 0;
+      case (n)
+        STAT_STALL_CYCLES: begin
+          check_stall_cycles(value[n], 1'b0);
+          continue;
+        end
+        STAT_TID_DROPS: begin
+          // a dropped packet may be counted at its first beat, the model counts it at its last
+          high += (flash.active != null);
+          low = 0;
+        end
+        STAT_JOBS_DONE: low = (low > NUM_SLOTS) ? low - NUM_SLOTS : 0;  // held by a full queue
+        default: ;
+      endcase
+      if (value[n] < low || value[n] > high)
+        tb_error($sformatf("STAT %0d (%s) is %0d with jobs in flight, expected %0d to %0d", n,
+                           name.name(), value[n], low, high));
+    end
+    if (base > 0) stat_snapshots = stat_snapshots[base:$];
   endtask
 
   task automatic require_pool(int unsigned count = 1);
@@ -574,6 +677,8 @@ module tb_top;
     string waiting = order.waiting();
     $display("order: %0d dispatches, %0d formatter commands, %0d same-cycle requests",
              order.dispatches, order.drains, order.ties);
+    $display("statistics: %0d reads with jobs in flight, %0d stall cycles over %0d frames alone",
+             running_stat_checks, order.stall_exact, order.frames_alone);
     if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});
   endfunction
 
@@ -618,6 +723,26 @@ module tb_top;
 
   `include "tests_regs.svh"
   `include "tests_flow.svh"
+  `include "tests_gaps.svh"
+
+  // Statistics after every finished job of the job-flow tests.
+  initial begin
+    int unsigned done_before;
+    int unsigned done_now;
+    done_before = 0;
+    wait (test_started);
+    running_stats_on = test_name.substr(0, 4) == "flow_";
+    forever begin
+      @(posedge clk);
+      if (!running_stats_on || finishing || model == null || rst_n !== 1'b1) continue;
+      done_now = 0;
+      foreach (model.jobs[i]) done_now += (model.jobs[i].state == JOB_DONE);
+      if (done_now > done_before) begin
+        done_before = done_now;
+        check_stats_running();
+      end
+    end
+  end
 
   // TEST DISPATCH
   initial begin
