@@ -16,16 +16,21 @@ Features not yet built
 - The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
 - The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
 
+Failing tests
+-------------
+
+- ``flow_timeout_edges`` (xfail): before the first beat of a read, the block times the read out after ``SENSE_TIMEOUT`` - 1 idle cycles, one cycle early. In mid-packet the timer is exact.
+- ``regs_meet_take_submit``, ``regs_meet_push_pop`` and ``regs_meet_locked_idle`` (xfail): a ``JOB_SUBMIT`` to a queue that a take has just left with room, a ``CPL_POP`` of an entry pushed in the cycle before, and a locked write in the first cycle ``STATUS.BUSY`` reads as clear are all refused for one more cycle. ``STAT_CLEAR`` and the W1C clears act on the same cycle as the registers show it. Either the block judges these writes in their setup phase, or the interface note should say that a transfer meets an event in its setup cycle.
+
 Verification weaknesses
 -----------------------
 
-- The team's matrix never stalls the decoder, because layers that share a column are at least three apart in its schedule. Only ``dec_hazard`` and ``dec_shapes``, which reorder the matrix, exercise the scoreboard.
+- The order monitor has not yet seen a defect lookup or the learner, because the block has no cache. Its lookup inputs are tied off until the top carries the defect and learner links, and the mask cases (a result that makes a slot ready after a failed 3-bit decode, a mask-start read waiting for its result) are written but not exercised.
+- ``STALL_CYCLES`` is exact only for frames that start with the decoder idle. Back-to-back frames, whose stalls depend on the frame switch, give only a lower bound. On the team's matrix such frames do stall at the switch.
+- Statistic saturation is tested by preloading the counters inside the register block, because reaching 2^32-1 by events would take hours. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
+
 - The three frames of ``dec_flip`` come from an offline seed search on the all-zero codeword. If the matrix image changes, the test fails and the search must be repeated.
-- The top-level testbench does not check that ready slots reach the decoder in ready order or that the formatter serves slots in request order. ``STALL_CYCLES`` is measured but never predicted, and statistics are compared only when the block is idle.
-- The flash model keeps 64 cycles clear on each side of the sense timeout, so an off-by-one in the timer would not be caught.
-- The same-cycle rules of the interface note (a take meeting a submit, a push meeting a pop) are reached only by chance, and statistic saturation is not tested.
 - The DRAM slave model's read and write paths have not been exercised, because the port is idle.
-- The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
 
 Design weaknesses

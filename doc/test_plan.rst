@@ -102,8 +102,68 @@ Top-level tests
      - jobs on the Gaussian channel model with stuck cells, including stuck values that match the data
    * - ``throughput_top``
      - back-to-back hard jobs at 10 iterations with early termination off, cycles a codeword against 6,547
+   * - ``flow_timeout_edges``
+     - gaps of exactly ``SENSE_TIMEOUT`` - 1, ``SENSE_TIMEOUT`` and ``SENSE_TIMEOUT`` + 1 idle cycles before the first beat and in mid-packet
+   * - ``flow_hazard_top``
+     - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
+   * - ``flow_stats_saturate``
+     - every statistic preloaded three counts under 2^32-1, then more events than that, and ``STAT_CLEAR`` of saturated counters
+   * - ``regs_meet_take_submit``
+     - ``JOB_SUBMIT`` swept across the first take after the flush, with 15 and 16 jobs queued
+   * - ``regs_meet_push_pop``
+     - ``CPL_POP`` swept across a completion push, with one entry queued and with none
+   * - ``regs_meet_stat_clear``
+     - ``STAT_CLEAR`` swept across the ``JOBS_DONE`` event
+   * - ``regs_meet_irq_clear``
+     - the W1C clear of ``SENSE_ERROR`` swept across the end of a truncated read
+   * - ``regs_meet_locked_idle``
+     - a locked write swept across the end of ``STATUS.BUSY``, and a locked write right after a submit
 
 Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, the completion entry equals the status beat, and the DRAM port stays idle.
+
+Two more checks run in every top-level test.
+
+- An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. Until the defect-map cache exists every lookup is taken as answered at once with no entry, and the monitor's inputs for lookups are tied off.
+- Statistics are compared exactly whenever the block is idle. In the job-flow tests they are also read after every finished job, and each must then lie between the model's count at the newest moment whose jobs in flight have all finished and the model's count now. ``STALL_CYCLES`` is predicted per frame from the hazard timing of the specification. A frame that starts with the decoder idle for 200 cycles runs alone and its prediction is exact. Other frames only give a lower bound.
+
+The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. A read returns the register as it was in its setup cycle, because outputs are driven on the rising edge.
+
+Deliberate test bugs
+--------------------
+
+Each fault below was applied to a copy of the tree and never kept. The check that caught it is given.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Fault applied to the copy
+     - Test
+     - Caught by
+   * - the APB master no longer gives up a transfer held in reset for a transfer at release
+     - ``flow_reset_idle``
+     - the check that the transfer at release has its setup phase in the first cycle after reset, and the master's report of a bus still held then
+   * - the block's sense timeout one cycle longer than the value the model holds
+     - ``flow_timeout_edges``
+     - a mid-packet gap of exactly ``SENSE_TIMEOUT`` cycles delivered instead of timed out (model and status beat mismatch, statistics with jobs in flight)
+   * - the order monitor expecting the newest waiting slot first
+     - ``flow_stress``
+     - the formatter order check (the decoder order check did not fire, see the known issues)
+   * - one spurious count added to ``STALL_CYCLES`` in the third frame
+     - ``flow_hazard_top``
+     - the exact ``STALL_CYCLES`` comparison at the next idle check
+   * - ``DECODES`` counted again at every dispatch
+     - ``flow_hard``
+     - the statistics read after the first finished job, with jobs still in flight
+   * - ``JOBS_DONE`` wrapping past 2^32-1 instead of saturating
+     - ``flow_stats_saturate``
+     - the saturation readback
+   * - the meeting cycle placed one cycle late, so that the transfer in the event's own cycle is judged as one after it
+     - ``regs_meet_irq_clear``, ``regs_meet_stat_clear``
+     - the outcome of the clear that met the event
+   * - the M021 proof depth back at 2, which leaves its control undecided
+     - ``make mutants-equiv``
+     - the script, which now fails on a control without a counterexample
 
 Targets
 -------
