@@ -1,6 +1,7 @@
 package bs_ref_model_pkg;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_ref_learner_pkg::*;
 
   localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
   localparam int unsigned OUT_BEATS = DATA_BEATS + 1;  // data beats and the status beat
@@ -15,6 +16,9 @@ package bs_ref_model_pkg;
   localparam logic [15:0] ADDR_ITER_LIMITS = 16'h0018;
   localparam logic [15:0] ADDR_ERASED_THRESHOLD = 16'h001C;
   localparam logic [15:0] ADDR_SENSE_TIMEOUT = 16'h0020;
+  localparam logic [15:0] ADDR_DEFECT_BASE_LO = 16'h0028;
+  localparam logic [15:0] ADDR_DEFECT_BASE_HI = 16'h002C;
+  localparam logic [15:0] ADDR_DEFECT_SIZE = 16'h0030;
   localparam logic [15:0] ADDR_JOB_KEY = 16'h0040;
   localparam logic [15:0] ADDR_JOB_SUBMIT = 16'h0044;
   localparam logic [15:0] ADDR_CPL_HEAD = 16'h0048;
@@ -241,6 +245,10 @@ package bs_ref_model_pkg;
     logic [31:0]    iter_limits;
     logic [31:0]    erased_threshold;
     logic [31:0]    sense_timeout;
+    logic [31:0]    learn_cfg_word;
+    logic [31:0]    defect_base_lo;
+    logic [31:0]    defect_base_hi;
+    logic [31:0]    defect_size;
     logic [31:0]    llr_table[4][3];
     logic [31:0]    job_key;
     matrix_entry_t  matrix_image[MAX_EDGES];
@@ -298,6 +306,10 @@ package bs_ref_model_pkg;
       iter_limits = RESET_ITER_LIMITS;
       erased_threshold = RESET_ERASED_THRESHOLD;
       sense_timeout = RESET_SENSE_TIMEOUT;
+      learn_cfg_word = RESET_LEARN_CFG;
+      defect_base_lo = '0;
+      defect_base_hi = '0;
+      defect_size = 32'd10;
       job_key = '0;
       for (int t = 0; t < 4; t++) begin
         llr_table[t][0] = RESET_LLR_HARD;
@@ -323,6 +335,12 @@ package bs_ref_model_pkg;
 
     function int unsigned timeout_cycles();
       return sense_timeout[TIMEOUT_W-1:0];
+    endfunction
+
+    // Byte address of the defect entry of a key.
+    function logic [39:0] entry_address(key_t key);
+      logic [39:0] base = {defect_base_hi[7:0], defect_base_lo};
+      return {bs_defect_pkg::entry_addr(base, defect_size[4:0], key), 9'h000};
     endfunction
 
     function llr_tables_t tables();
@@ -359,6 +377,10 @@ package bs_ref_model_pkg;
         ADDR_ERASED_THRESHOLD: erased_threshold = merge(erased_threshold, data, strb) & 32'hFFFF;
         ADDR_SENSE_TIMEOUT:    sense_timeout = merge(sense_timeout, data, strb) & 32'hFF_FFFF;
         ADDR_JOB_KEY:          job_key = merge(job_key, data, strb) & 32'h3FFF_FFFF;
+        ADDR_LEARN_CFG:        learn_cfg_word = merge(learn_cfg_word, data, strb) & 32'h000F_0F0F;
+        ADDR_DEFECT_BASE_LO:   defect_base_lo = merge(defect_base_lo, data, strb) & 32'hFFFF_FE00;
+        ADDR_DEFECT_BASE_HI:   defect_base_hi = merge(defect_base_hi, data, strb) & 32'h0000_00FF;
+        ADDR_DEFECT_SIZE:      defect_size = merge(defect_size, data, strb) & 32'h0000_001F;
         ADDR_JOB_SUBMIT:       submit(data, cycle);
         ADDR_CPL_POP:          observe_pop();
         ADDR_MATRIX_COMMIT:    commit_matrix();

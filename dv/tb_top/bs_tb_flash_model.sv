@@ -60,6 +60,7 @@ module bs_tb_flash_model
   media_t           media[logic [KEY_W-1:0]];
   keyed_fault_t     faults[$];
   stuck_cell_t      stuck[$];
+  int unsigned      noise_seed[logic [KEY_W-1:0]];  // pages whose reads repeat from run to run
   logic [Z-1:0]     pool[$];  // NUM_COLS columns a codeword
   int unsigned      pool_words = 0;
 
@@ -179,6 +180,10 @@ module bs_tb_flash_model
     faults.push_back(entry);
   endfunction
 
+  function automatic void set_noise_seed(logic [KEY_W-1:0] key, int unsigned seed);
+    noise_seed[key] = seed;
+  endfunction
+
   function automatic void add_stuck(logic [KEY_W-1:0] key, int unsigned position, bit value);
     stuck_cell_t entry;
     entry.key = key;
@@ -236,6 +241,10 @@ module bs_tb_flash_model
 
     rec.source = page.source;
     if (page.source >= 0 && pool_words == 0) fail("no codeword pool loaded");
+
+    // A seeded page reads the same whatever traffic came before, so that two runs see the
+    // same frames.
+    if (noise_seed.exists(rec.key)) process::self().srandom(noise_seed[rec.key] ^ (rec.mode << 28));
     for (int c = 0; c < NUM_COLS; c++) begin
       rec.word[c] = (page.source < 0 || pool_words == 0) ? '1 :
           pool[(page.source % pool_words) * NUM_COLS + c];

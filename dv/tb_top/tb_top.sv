@@ -4,6 +4,7 @@ module tb_top;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
   import bs_ref_model_pkg::*;
+  import bs_ref_learner_pkg::*;
 
   localparam int unsigned AXI_ID_W = 3;
   localparam int unsigned AXI_ADDR_W = 40;
@@ -572,6 +573,7 @@ module tb_top;
 
   `include "tests_regs.svh"
   `include "tests_flow.svh"
+  `include "tests_learn.svh"
 
   // TEST DISPATCH
   initial begin
