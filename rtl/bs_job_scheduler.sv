@@ -1,4 +1,5 @@
-// Slot table of the engine: job take, sense requests, escalation, decoder and drain dispatch.
+// Slot table of the engine: job take, sense and defect requests, escalation, decoder, drain and
+// learner dispatch.
 module bs_job_scheduler (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -8,9 +9,12 @@ module bs_job_scheduler (
     bs_rx_if.scheduler            rx,
     bs_dec_if.scheduler           dec,
     bs_drain_if.scheduler         drain,
+    bs_defect_if.scheduler        defect,
+    bs_learn_job_if.scheduler     learn,
     output logic [bs_pkg::NUM_STATS-1:0] stat_event  // JOBS_DONE, ERASED
 );
   import bs_pkg::*;
+  import bs_defect_pkg::*;
   import bs_sched_pkg::*;
 
   localparam int unsigned ORDER_LEVEL_W = $clog2(NUM_SLOTS + 1);
@@ -40,21 +44,30 @@ module bs_job_scheduler (
     return result;
   endfunction
 
-  // A failed decode moves to the next step. The defect cache is not built, so every lookup is
-  // absent and the mask step after a failed 3-bit decode is skipped, which ends the job.
+  // A failed decode moves to the next step. The mask step after a failed 3-bit decode reuses the
+  // 3-bit planes, so it waits for the defect result instead of a read.
   function automatic slot_t escalate(slot_t slot);
     slot_t result;
     result = slot;
     if (slot.step == slot.job.last_step) begin
       result = finish(slot, STATUS_UNCORRECTABLE);
     end else if (slot.step == STEP_SOFT3) begin
-      result.step = STEP_MASK;
-      result = finish(result, STATUS_UNCORRECTABLE);
+      result.step  = STEP_MASK;
+      result.state = SLOT_MASK_WAIT;
     end else begin
       result.step = step_e'(slot.step + 1'b1);
       result.state = SLOT_SENSE_WAIT;
     end
     return result;
+  endfunction
+
+  // The 3-bit read of a job whose last step is the mask step is the job's last read.
+  function automatic logic lookup_read(step_e step, step_e last_step);
+    return last_step == STEP_MASK && (step == STEP_SOFT3 || step == STEP_MASK);
+  endfunction
+
+  function automatic logic learn_due(logic enable, drain_op_e op, logic [READ_COUNT_W-1:0] reads);
+    return enable && op == DRAIN_SEND_DATA && reads >= LEARN_MIN_READS;
   endfunction
 
   function automatic logic [SLOT_W-1:0] lowest(logic [NUM_SLOTS-1:0] slots);
@@ -72,6 +85,8 @@ module bs_job_scheduler (
   slot_t slot_next [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] slot_free;
   logic [NUM_SLOTS-1:0] slot_sense_wait;
+  logic [NUM_SLOTS-1:0] slot_defect_due;
+  logic [NUM_SLOTS-1:0] slot_learning;
   cpl_t slot_cpl [NUM_SLOTS];  // completion entry as it stands
 
   // SELECTED SLOTS
@@ -81,11 +96,18 @@ module bs_job_scheduler (
   step_e load_step;
   logic load_first;
   step_e head_step;
+  logic head_use_mask;
   page_type_e head_page_type;
   drain_op_e drain_op;
   cpl_t drain_cpl;
   key_t drain_key;
   cpl_t cpl_entry;
+  key_t defect_load_key;
+  logic [GEN_W-1:0] defect_load_gen;
+  logic defect_load_prefetch;
+  key_t learn_key;
+  page_type_e learn_page_type;
+  read_mode_e learn_mode;
 
   // SENSE PORT
   logic flushing_q;
@@ -99,6 +121,16 @@ module bs_job_scheduler (
   logic req_load;
   logic [SLOT_W-1:0] req_load_slot;
   logic req_accept;
+
+  // DEFECT PORT
+  logic defect_valid_q;
+  logic [SLOT_W-1:0] defect_slot_q;
+  logic [GEN_W-1:0] defect_gen_q;
+  key_t defect_key_q;
+  logic defect_prefetch_q;
+  logic defect_load;
+  logic [SLOT_W-1:0] defect_load_slot;
+  logic defect_accept;
 
   // EVENTS
   logic take;
@@ -122,10 +154,20 @@ module bs_job_scheduler (
   logic cpl_empty;
   logic cpl_full;
   logic [ORDER_LEVEL_W-1:0] cpl_level;
+  logic [NUM_SLOTS-1:0] learn_ask;
+  logic [NUM_SLOTS-1:0] learn_grant;
+  logic [NUM_SLOTS-1:0] learn_pending;
+  logic [NUM_SLOTS-1:0] learn_oldest;
+  logic [SLOT_W-1:0] learn_slot;
+  logic [NUM_SLOTS-1:0] mask_ready;
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_view
     assign slot_free[slot] = (slot_q[slot].state == SLOT_FREE);
     assign slot_sense_wait[slot] = (slot_q[slot].state == SLOT_SENSE_WAIT);
+    assign slot_defect_due[slot] = slot_q[slot].defect_due;
+    assign slot_learning[slot] = (slot_q[slot].state == SLOT_LEARNING);
+    assign defect.slot_live[slot] = slot_q[slot].live;
+    assign defect.slot_gen[slot] = slot_q[slot].gen;
 
     always_comb begin
       slot_cpl[slot] = '0;
@@ -134,6 +176,9 @@ module bs_job_scheduler (
       slot_cpl[slot].step = slot_q[slot].step;
       slot_cpl[slot].iterations = slot_q[slot].iterations;
       slot_cpl[slot].flags.crc_failed = slot_q[slot].crc_failed;
+      slot_cpl[slot].flags.mask_applied = slot_q[slot].use_mask;
+      slot_cpl[slot].flags.defect_bad = slot_q[slot].defect_bad;
+      slot_cpl[slot].flags.learned = slot_q[slot].learned;
     end
   end
 
@@ -146,11 +191,18 @@ module bs_job_scheduler (
     load_step = STEP_HARD;
     load_first = 1'b0;
     head_step = STEP_HARD;
+    head_use_mask = 1'b0;
     head_page_type = PAGE_LOWER;
     drain_op = DRAIN_CRC_CHECK;
     drain_cpl = '0;
     drain_key = '0;
     cpl_entry = '0;
+    defect_load_key = '0;
+    defect_load_gen = '0;
+    defect_load_prefetch = 1'b0;
+    learn_key = '0;
+    learn_page_type = PAGE_LOWER;
+    learn_mode = READ_HARD;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       if (req_load_slot == SLOT_W'(slot)) begin
         load_gen = slot_q[slot].gen;
@@ -161,6 +213,7 @@ module bs_job_scheduler (
       end
       if (ready_head == SLOT_W'(slot)) begin
         head_step = slot_q[slot].step;
+        head_use_mask = slot_q[slot].use_mask;
         head_page_type = slot_q[slot].job.page_type;
       end
       if (drain_slot == SLOT_W'(slot)) begin
@@ -170,6 +223,16 @@ module bs_job_scheduler (
       end
       if (cpl_head == SLOT_W'(slot)) begin
         cpl_entry = slot_cpl[slot];
+      end
+      if (defect_load_slot == SLOT_W'(slot)) begin
+        defect_load_key = slot_q[slot].job.key;
+        defect_load_gen = slot_q[slot].gen;
+        defect_load_prefetch = slot_q[slot].defect_prefetch;
+      end
+      if (learn_slot == SLOT_W'(slot)) begin
+        learn_key = slot_q[slot].job.key;
+        learn_page_type = slot_q[slot].job.page_type;
+        learn_mode = slot_q[slot].read_mode;
       end
     end
   end
@@ -233,6 +296,38 @@ module bs_job_scheduler (
   assign rx.arm_mode = req_mode_q;
   assign rx.arm_first = req_first_q;
 
+  // DEFECT LOOKUP
+  // Prefetches and lookups wait per slot and go out through one register, lowest slot first, so
+  // a busy cache never holds up sense requests. A request whose job has left stays on the port
+  // until accepted, and its result is ignored because the slot is no longer live.
+  assign defect_accept = defect.lookup_valid && defect.lookup_ready;
+  assign defect_load = (!defect_valid_q || defect_accept) && (slot_defect_due != '0);
+  assign defect_load_slot = lowest(slot_defect_due);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      defect_valid_q <= 1'b0;
+    end else if (defect_load) begin
+      defect_valid_q <= 1'b1;
+    end else if (defect_accept) begin
+      defect_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (defect_load) begin
+      defect_slot_q     <= defect_load_slot;
+      defect_gen_q      <= defect_load_gen;
+      defect_key_q      <= defect_load_key;
+      defect_prefetch_q <= defect_load_prefetch;
+    end
+  end
+
+  assign defect.lookup_valid = rst_n && defect_valid_q;
+  assign defect.lookup_key = defect_key_q;
+  assign defect.lookup_prefetch = defect_prefetch_q;
+  assign defect.lookup_tid = '{slot: defect_slot_q, gen: defect_gen_q};
+
   // DECODER DISPATCH
   // Slots enter the ready queue in the order their reads end and leave it at the decoder's pace.
   bs_fifo #(
@@ -254,7 +349,7 @@ module bs_job_scheduler (
   assign dec.start_slot = ready_head;
   assign dec.start_mode = read_mode(head_step);
   assign dec.start_page_type = head_page_type;
-  assign dec.start_use_mask = 1'b0;
+  assign dec.start_use_mask = head_use_mask;
   assign dec.start_iter_limit = cfg.iter_limit[head_step];
   assign dispatch = dec.start_valid && dec.start_ready;
 
@@ -278,6 +373,27 @@ module bs_job_scheduler (
   assign drain.cmd_key = drain_key;
   assign drain_grant = (drain.cmd_valid && drain.cmd_ready) ? drain_oldest : '0;
 
+  // LEARNER DISPATCH
+  // One run at a time, in the order the data packets ended.
+  bs_sched_order #(
+      .COUNT(NUM_SLOTS)
+  ) u_learn_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .ask    (learn_ask),
+      .grant  (learn_grant),
+      .pending(learn_pending),
+      .oldest (learn_oldest)
+  );
+
+  assign learn_slot = lowest(learn_oldest);
+  assign learn.start_valid = (learn_oldest != '0) && (slot_learning == '0);
+  assign learn.start_slot = learn_slot;
+  assign learn.start_key = learn_key;
+  assign learn.start_page_type = learn_page_type;
+  assign learn.start_mode = learn_mode;
+  assign learn_grant = (learn.start_valid && learn.start_ready) ? learn_oldest : '0;
+
   // COMPLETION PUSH
   // Entries are pushed in the order the packets were sent, so firmware can pair them by order.
   bs_fifo #(
@@ -300,7 +416,8 @@ module bs_job_scheduler (
   assign cpl_pop = job.cpl_valid && job.cpl_ready;
 
   // SLOT TRANSITIONS
-  // Every event belongs to the one state its slot is in, so at most one applies per slot.
+  // Every event belongs to the one state its slot is in, so at most one applies per slot. Defect
+  // port loads and defect results update their own fields in any state.
   always_comb begin
     ready_push = 1'b0;
     ready_push_slot = '0;
@@ -309,6 +426,20 @@ module bs_job_scheduler (
 
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       slot_next[slot] = slot_q[slot];
+
+      // DEFECT REQUEST AND RESULT
+      if (defect_load && (defect_load_slot == SLOT_W'(slot))) begin
+        slot_next[slot].defect_due = 1'b0;
+      end
+      if (defect.result_valid && (defect.result_tid.slot == SLOT_W'(slot)) && slot_q[slot].live &&
+          (defect.result_tid.gen == slot_q[slot].gen)) begin
+        slot_next[slot].live = 1'b0;
+        slot_next[slot].mask_known = 1'b1;
+        slot_next[slot].mask_built = (defect.result_outcome == MASK_BUILT);
+        if (defect.result_outcome == MASK_BAD) begin
+          slot_next[slot].defect_bad = 1'b1;
+        end
+      end
 
       case (slot_q[slot].state)
         SLOT_FREE: begin
@@ -320,6 +451,16 @@ module bs_job_scheduler (
             slot_next[slot].status = STATUS_OK;
             slot_next[slot].iterations = '0;
             slot_next[slot].crc_failed = 1'b0;
+            slot_next[slot].read_mode = READ_HARD;
+            slot_next[slot].reads = '0;
+            slot_next[slot].defect_due = (job.job.last_step == STEP_MASK) || job.job.learn;
+            slot_next[slot].defect_prefetch = 1'b1;
+            slot_next[slot].live = 1'b0;
+            slot_next[slot].mask_known = 1'b0;
+            slot_next[slot].mask_built = 1'b0;
+            slot_next[slot].use_mask = 1'b0;
+            slot_next[slot].defect_bad = 1'b0;
+            slot_next[slot].learned = 1'b0;
           end
         end
 
@@ -327,6 +468,13 @@ module bs_job_scheduler (
           if (req_load && (req_load_slot == SLOT_W'(slot))) begin
             slot_next[slot].state = SLOT_SENSE_HELD;
             slot_next[slot].gen = slot_q[slot].gen + 1'b1;
+            slot_next[slot].read_mode = read_mode(slot_q[slot].step);
+            // The lookup replaces a prefetch that has not gone out yet.
+            if (lookup_read(slot_q[slot].step, slot_q[slot].job.last_step)) begin
+              slot_next[slot].defect_due = 1'b1;
+              slot_next[slot].defect_prefetch = 1'b0;
+              slot_next[slot].live = 1'b1;
+            end
           end
         end
 
@@ -339,10 +487,15 @@ module bs_job_scheduler (
         SLOT_READING: begin
           if (rx.done_valid && (rx.done_slot == SLOT_W'(slot))) begin
             slot_next[slot].first_read = 1'b0;
+            if (slot_q[slot].reads != LEARN_MIN_READS) begin
+              slot_next[slot].reads = slot_q[slot].reads + 1'b1;
+            end
             if (rx.done_status != STATUS_OK) begin
               slot_next[slot] = finish(slot_next[slot], rx.done_status);
             end else if (slot_q[slot].first_read && rx.done_erased) begin
               slot_next[slot] = finish(slot_next[slot], STATUS_ERASED);
+            end else if (slot_q[slot].step == STEP_MASK) begin
+              slot_next[slot].state = SLOT_MASK_WAIT;
             end else begin
               slot_next[slot].state = SLOT_READY;
               ready_push = 1'b1;
@@ -378,9 +531,15 @@ module bs_job_scheduler (
         SLOT_DRAINING: begin
           if (drain.done_valid && (drain.done_slot == SLOT_W'(slot))) begin
             if (slot_q[slot].drain_op != DRAIN_CRC_CHECK) begin
-              slot_next[slot].state = SLOT_COMPLETE;
-              cpl_push = 1'b1;
-              cpl_push_slot = SLOT_W'(slot);
+              if (learn_due(
+                      slot_q[slot].job.learn, slot_q[slot].drain_op, slot_q[slot].reads
+                  )) begin
+                slot_next[slot].state = SLOT_LEARN_WAIT;
+              end else begin
+                slot_next[slot].state = SLOT_COMPLETE;
+                cpl_push = 1'b1;
+                cpl_push_slot = SLOT_W'(slot);
+              end
             end else if (drain.done_crc_ok) begin
               slot_next[slot] = finish(slot_next[slot], STATUS_OK);
             end else begin
@@ -390,17 +549,63 @@ module bs_job_scheduler (
           end
         end
 
+        SLOT_LEARN_WAIT: begin
+          if (learn_grant[slot]) begin
+            slot_next[slot].state = SLOT_LEARNING;
+          end
+        end
+
+        SLOT_LEARNING: begin
+          if (learn.done_valid && (learn.done_slot == SLOT_W'(slot))) begin
+            slot_next[slot].learned = learn.done_learned;
+            slot_next[slot].state = SLOT_LEARNED;
+          end
+        end
+
         SLOT_COMPLETE: begin
           if (cpl_pop && (cpl_head == SLOT_W'(slot))) begin
             slot_next[slot].state = SLOT_FREE;
+            slot_next[slot].live = 1'b0;
+            slot_next[slot].defect_due = 1'b0;
           end
         end
 
         default: ;
       endcase
 
+      // MASK STEP OUTCOME
+      // Planes that already failed unmasked end the job when no mask was built. A job that started
+      // at the mask step has not decoded its planes yet, so it decodes them with the mask off.
+      mask_ready[slot] = 1'b0;
+      if ((slot_next[slot].state == SLOT_MASK_WAIT) && slot_next[slot].mask_known) begin
+        if (slot_next[slot].mask_built || (slot_next[slot].job.first_step == STEP_MASK)) begin
+          mask_ready[slot] = 1'b1;
+        end else begin
+          slot_next[slot] = finish(slot_next[slot], STATUS_UNCORRECTABLE);
+        end
+      end
+
       drain_ask[slot] = (slot_next[slot].state == SLOT_DRAIN_WAIT) &&
           (slot_q[slot].state != SLOT_DRAIN_WAIT);
+      learn_ask[slot] = (slot_next[slot].state == SLOT_LEARN_WAIT) &&
+          (slot_q[slot].state != SLOT_LEARN_WAIT);
+    end
+
+    // SHARED PUSHES
+    // The ready queue and the completion order take one slot a cycle. A read end or a packet end
+    // goes first, and a mask step or a learner run that meets one enters a cycle later.
+    for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      if (mask_ready[index] && !ready_push) begin
+        slot_next[index].state = SLOT_READY;
+        slot_next[index].use_mask = slot_next[index].mask_built;
+        ready_push = 1'b1;
+        ready_push_slot = SLOT_W'(index);
+      end
+      if ((slot_next[index].state == SLOT_LEARNED) && !cpl_push) begin
+        slot_next[index].state = SLOT_COMPLETE;
+        cpl_push = 1'b1;
+        cpl_push_slot = SLOT_W'(index);
+      end
     end
   end
 
@@ -425,6 +630,7 @@ module bs_job_scheduler (
 
   // UNUSED
   logic unused_signals;
-  assign unused_signals = ^{cfg, ready_full, ready_level, cpl_full, cpl_level, drain_pending};
+  assign unused_signals = ^{cfg, ready_full, ready_level, cpl_full, cpl_level, drain_pending,
+                           learn_pending};
 
 endmodule

@@ -45,5 +45,7 @@ rtl/bs_sense_rx.sv
 rtl/bs_slot_buffer.sv
 rtl/bs_crc32_128.sv
 rtl/bs_crc16_128.sv
+-f rtl/bs_defect_cache.f
+-f rtl/bs_stuck_learner.f
 rtl/bs_output_formatter.sv
 rtl/bs_ldpc_top.sv

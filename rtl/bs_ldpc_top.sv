@@ -86,6 +86,8 @@ module bs_ldpc_top
   logic [NUM_STATS-1:0] receiver_stat;
   logic [NUM_STATS-1:0] decoder_stat;
   logic [NUM_STATS-1:0] formatter_stat;
+  logic [NUM_STATS-1:0] cache_stat;
+  logic [NUM_STATS-1:0] learner_stat;
   logic [NUM_STATS-1:0] stat_event;
 
   bs_job_if job_link ();
@@ -94,6 +96,10 @@ module bs_ldpc_top
   bs_rx_if rx_link ();
   bs_dec_if dec_link ();
   bs_drain_if drain_link ();
+  bs_defect_if defect_link ();
+  bs_learn_job_if learn_job_link ();
+  bs_learn_if learn_entry_link ();
+  bs_axi_if dram_link ();
   bs_slot_if rx_port ();
   bs_slot_if dec_read_port ();
   bs_slot_if dec_write_port ();
@@ -101,7 +107,8 @@ module bs_ldpc_top
   bs_slot_if mask_port ();
   bs_slot_if learn_port ();
 
-  assign stat_event = scheduler_stat | receiver_stat | decoder_stat | formatter_stat;
+  assign stat_event = scheduler_stat | receiver_stat | decoder_stat | formatter_stat | cache_stat |
+      learner_stat;
 
   // REGISTERS
   bs_apb_regs u_regs (
@@ -134,6 +141,8 @@ module bs_ldpc_top
       .rx        (rx_link.scheduler),
       .dec       (dec_link.scheduler),
       .drain     (drain_link.scheduler),
+      .defect    (defect_link.scheduler),
+      .learn     (learn_job_link.scheduler),
       .stat_event(scheduler_stat)
   );
 
@@ -173,20 +182,6 @@ module bs_ldpc_top
       .learn_port    (learn_port.buffer)
   );
 
-  // Mask expander and learner ports stay idle until the defect map lands.
-  assign mask_port.en      = 1'b0;
-  assign mask_port.we      = 1'b0;
-  assign mask_port.slot    = '0;
-  assign mask_port.planes  = '0;
-  assign mask_port.addr    = '0;
-  assign mask_port.wdata   = '0;
-  assign learn_port.en     = 1'b0;
-  assign learn_port.we     = 1'b0;
-  assign learn_port.slot   = '0;
-  assign learn_port.planes = '0;
-  assign learn_port.addr   = '0;
-  assign learn_port.wdata  = '0;
-
   // DECODER
   bs_ldpc_decoder u_decoder (
       .clk        (clk),
@@ -214,44 +209,62 @@ module bs_ldpc_top
       .stat_event(formatter_stat)
   );
 
+  // DEFECT-MAP CACHE
+  bs_defect_cache u_defect_cache (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .lookup    (defect_link.cache),
+      .learn     (learn_entry_link.cache),
+      .mask_port (mask_port.client),
+      .axi       (dram_link.master),
+      .stat_event(cache_stat)
+  );
+
+  // STUCK-CELL LEARNER
+  bs_stuck_learner u_learner (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .job       (learn_job_link.learner),
+      .entry     (learn_entry_link.learner),
+      .slot      (learn_port.client),
+      .stat_event(learner_stat)
+  );
+
   // DRAM PORT
-  // Held idle until the defect-map cache lands, and responses are taken so none can block.
-  assign m_axi_awvalid = 1'b0;
-  assign m_axi_awid    = '0;
-  assign m_axi_awaddr  = '0;
-  assign m_axi_awlen   = '0;
-  assign m_axi_awsize  = 3'd4;
-  assign m_axi_awburst = 2'b01;
-  assign m_axi_awcache = 4'b0011;
-  assign m_axi_awprot  = '0;
-  assign m_axi_wvalid  = 1'b0;
-  assign m_axi_wdata   = '0;
-  assign m_axi_wstrb   = '1;
-  assign m_axi_wlast   = 1'b0;
-  assign m_axi_arvalid = 1'b0;
-  assign m_axi_arid    = '0;
-  assign m_axi_araddr  = '0;
-  assign m_axi_arlen   = '0;
-  assign m_axi_arsize  = 3'd4;
-  assign m_axi_arburst = 2'b01;
-  assign m_axi_arcache = 4'b0011;
-  assign m_axi_arprot  = '0;
-
-  logic axi_out_of_reset;
-
-  always_ff @(posedge clk) begin
-    axi_out_of_reset <= rst_n;
-  end
-
-  assign m_axi_rready = axi_out_of_reset & rst_n;
-  assign m_axi_bready = axi_out_of_reset & rst_n;
-
-  // Inputs of the idle DRAM port have no reader yet.
-  // verilator lint_off UNUSEDSIGNAL
-  logic axi_inputs_unused;
-  assign axi_inputs_unused = ^{m_axi_awready, m_axi_wready, m_axi_bvalid, m_axi_bid, m_axi_bresp,
-                               m_axi_arready, m_axi_rvalid, m_axi_rid, m_axi_rdata, m_axi_rresp,
-                               m_axi_rlast};
-  // verilator lint_on UNUSEDSIGNAL
+  assign m_axi_awvalid     = dram_link.awvalid;
+  assign dram_link.awready = m_axi_awready;
+  assign m_axi_awid        = dram_link.awid;
+  assign m_axi_awaddr      = dram_link.awaddr;
+  assign m_axi_awlen       = dram_link.awlen;
+  assign m_axi_awsize      = dram_link.awsize;
+  assign m_axi_awburst     = dram_link.awburst;
+  assign m_axi_awcache     = dram_link.awcache;
+  assign m_axi_awprot      = dram_link.awprot;
+  assign m_axi_wvalid      = dram_link.wvalid;
+  assign dram_link.wready  = m_axi_wready;
+  assign m_axi_wdata       = dram_link.wdata;
+  assign m_axi_wstrb       = dram_link.wstrb;
+  assign m_axi_wlast       = dram_link.wlast;
+  assign dram_link.bvalid  = m_axi_bvalid;
+  assign m_axi_bready      = dram_link.bready;
+  assign dram_link.bid     = m_axi_bid;
+  assign dram_link.bresp   = m_axi_bresp;
+  assign m_axi_arvalid     = dram_link.arvalid;
+  assign dram_link.arready = m_axi_arready;
+  assign m_axi_arid        = dram_link.arid;
+  assign m_axi_araddr      = dram_link.araddr;
+  assign m_axi_arlen       = dram_link.arlen;
+  assign m_axi_arsize      = dram_link.arsize;
+  assign m_axi_arburst     = dram_link.arburst;
+  assign m_axi_arcache     = dram_link.arcache;
+  assign m_axi_arprot      = dram_link.arprot;
+  assign dram_link.rvalid  = m_axi_rvalid;
+  assign m_axi_rready      = dram_link.rready;
+  assign dram_link.rid     = m_axi_rid;
+  assign dram_link.rdata   = m_axi_rdata;
+  assign dram_link.rresp   = m_axi_rresp;
+  assign dram_link.rlast   = m_axi_rlast;
 
 endmodule

@@ -12,6 +12,14 @@ rtl/checkers/bs_slot_buffer_checker.sv
 rtl/checkers/bs_slot_buffer_bind.sv
 rtl/checkers/bs_output_formatter_checker.sv
 rtl/checkers/bs_output_formatter_bind.sv
+rtl/checkers/bs_ldpc_decoder_checker.sv
+rtl/checkers/bs_ldpc_decoder_bind.sv
+rtl/checkers/bs_defect_cache_checker.sv
+rtl/checkers/bs_defect_cache_bind.sv
+rtl/checkers/bs_stuck_learner_checker.sv
+rtl/checkers/bs_stuck_learner_bind.sv
+rtl/checkers/bs_ldpc_top_checker.sv
+rtl/checkers/bs_ldpc_top_bind.sv
 +incdir+dv/tb_top
 dv/model/bs_dec_model_pkg.sv
 dv/model/bs_ref_model_pkg.sv

@@ -1,6 +1,7 @@
 // Handshakes, slot ownership and progress rules of bs_job_scheduler.
 module bs_job_scheduler_checker
   import bs_pkg::*;
+  import bs_defect_pkg::*;
   import bs_sched_pkg::*;
 #(
     parameter int unsigned ORDER_LEVEL_W = 2
@@ -44,6 +45,7 @@ module bs_job_scheduler_checker
     input logic [ITER_W-1:0] start_iter_limit,
     input logic              dec_done_valid,
     input logic [SLOT_W-1:0] dec_done_slot,
+    input logic              dec_done_success,
 
     input logic              cmd_valid,
     input logic              cmd_ready,
@@ -52,7 +54,28 @@ module bs_job_scheduler_checker
     input cpl_t              cmd_cpl,
     input key_t              cmd_key,
     input logic              drain_done_valid,
-    input logic [SLOT_W-1:0] drain_done_slot
+    input logic [SLOT_W-1:0] drain_done_slot,
+    input logic              drain_done_crc_ok,
+
+    input logic                            lookup_valid,
+    input logic                            lookup_ready,
+    input key_t                            lookup_key,
+    input logic                            lookup_prefetch,
+    input tid_t                            lookup_tid,
+    input logic                            result_valid,
+    input tid_t                            result_tid,
+    input mask_outcome_e                   result_outcome,
+    input logic [NUM_SLOTS-1:0]            slot_live,
+    input logic [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen,
+
+    input logic              learn_start_valid,
+    input logic              learn_start_ready,
+    input logic [SLOT_W-1:0] learn_start_slot,
+    input key_t              learn_start_key,
+    input page_type_e        learn_start_page_type,
+    input read_mode_e        learn_start_mode,
+    input logic              learn_done_valid,
+    input logic [SLOT_W-1:0] learn_done_slot
 );
 
   // A testbench may move the reset on the clock edge, so checks also wait for the first edge on
@@ -86,7 +109,7 @@ module bs_job_scheduler_checker
       in_draining[index] = (slot[index].state == SLOT_DRAINING);
       in_complete[index] = (slot[index].state == SLOT_COMPLETE);
       in_use[index] = (slot[index].state != SLOT_FREE);
-      state_legal[index] = (32'(slot[index].state) <= 32'(SLOT_COMPLETE));
+      state_legal[index] = (32'(slot[index].state) <= 32'(SLOT_LEARNED));
     end
   end
 
@@ -251,6 +274,180 @@ module bs_job_scheduler_checker
   drain_of_waiting_slot :
   assert property (cmd_valid |-> in_drain_wait[cmd_slot])
   else $error("slot %0d offered to the formatter but not waiting", cmd_slot);
+
+  // DEFECT LOOKUPS
+  // A mask is used only after a MASK_BUILT result that arrived while the slot's lookup was live
+  // with the tagged generation. A new lookup or a new job forgets it.
+  logic [$bits({lookup_key, lookup_prefetch, lookup_tid})-1:0] lookup;
+  logic [NUM_SLOTS-1:0] live_q;
+  logic [NUM_SLOTS-1:0] built_q;
+  logic result_live;
+
+  assign lookup = {lookup_key, lookup_prefetch, lookup_tid};
+  assign result_live = result_valid && slot_live[result_tid.slot] &&
+      (slot_gen[result_tid.slot] == result_tid.gen);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q  <= '0;
+      built_q <= '0;
+    end else begin
+      live_q <= slot_live;
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        if ((slot_live[index] && !live_q[index]) || !in_use[index]) begin
+          built_q[index] <= 1'b0;
+        end
+      end
+      if (result_live && (result_outcome == MASK_BUILT)) begin
+        built_q[result_tid.slot] <= 1'b1;
+      end
+    end
+  end
+
+  lookup_held :
+  assert property (lookup_valid && !lookup_ready |=> lookup_valid && $stable(lookup))
+  else $error("defect lookup changed before it was accepted");
+
+  lookup_slot_in_range :
+  assert property (lookup_valid |-> 32'(lookup_tid.slot) < NUM_SLOTS)
+  else $error("defect lookup for slot %0d", lookup_tid.slot);
+
+  live_only_in_use :
+  assert property ((slot_live & ~in_use) == '0)
+  else $error("lookup live %b for a free slot", slot_live);
+
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_generation
+    generation_matches :
+    assert property (slot_gen[index] == slot[index].gen)
+    else $error("slot_gen of slot %0d disagrees with the slot table", index);
+  end
+
+  mask_result_clears_live :
+  assert property (result_live |=> !slot_live[$past(result_tid.slot)])
+  else $error("slot %0d still live after its result", $past(result_tid.slot));
+
+  mask_dispatch_after_built :
+  assert property (start_valid && start_use_mask |-> built_q[start_slot])
+  else $error("slot %0d dispatched with the mask but no MASK_BUILT result", start_slot);
+
+  mask_only_at_mask_step :
+  assert property (start_valid && start_use_mask |->
+      slot[start_slot].step == STEP_MASK && start_mode == READ_SOFT3)
+  else $error("slot %0d dispatched with the mask at step %0d", start_slot, slot[start_slot].step);
+
+  // Without a mask the mask step decodes only planes that have not failed unmasked.
+  unmasked_mask_step_from_start :
+  assert property (start_valid && !start_use_mask && slot[start_slot].step == STEP_MASK |->
+      slot[start_slot].job.first_step == STEP_MASK && !built_q[start_slot])
+  else $error("slot %0d repeats an unmasked 3-bit decode", start_slot);
+
+  // LEARNER HAND-OFF
+  // A job owes one learner run after its data packet when learning is on and two reads ended.
+  // The run must follow a successful decode whose CRC check passed.
+  logic [READ_COUNT_W-1:0] reads_q [NUM_SLOTS];
+  drain_op_e drain_op_q [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] decode_ok_q;
+  logic [NUM_SLOTS-1:0] crc_ok_q;
+  logic [NUM_SLOTS-1:0] learn_owed_q;
+  logic learn_running_q;
+  logic [SLOT_W-1:0] learn_slot_q;
+  logic learn_start;
+
+  assign learn_start = learn_start_valid && learn_start_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      decode_ok_q <= '0;
+      crc_ok_q <= '0;
+      learn_owed_q <= '0;
+      learn_running_q <= 1'b0;
+      learn_slot_q <= '0;
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        reads_q[index] <= '0;
+        drain_op_q[index] <= DRAIN_CRC_CHECK;
+      end
+    end else begin
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        if (!in_use[index]) begin
+          reads_q[index] <= '0;
+          crc_ok_q[index] <= 1'b0;
+          decode_ok_q[index] <= 1'b0;
+        end
+      end
+      if (rx_done_valid && (reads_q[rx_done_slot] != LEARN_MIN_READS)) begin
+        reads_q[rx_done_slot] <= reads_q[rx_done_slot] + 1'b1;
+      end
+      if (start_valid && start_ready) begin
+        decode_ok_q[start_slot] <= 1'b0;
+        crc_ok_q[start_slot] <= 1'b0;
+      end
+      if (dec_done_valid) begin
+        decode_ok_q[dec_done_slot] <= dec_done_success;
+      end
+      if (cmd_valid && cmd_ready) begin
+        drain_op_q[cmd_slot] <= cmd_op;
+      end
+      if (drain_done_valid && (drain_op_q[drain_done_slot] == DRAIN_CRC_CHECK)) begin
+        crc_ok_q[drain_done_slot] <= drain_done_crc_ok;
+      end
+      if (drain_done_valid && (drain_op_q[drain_done_slot] == DRAIN_SEND_DATA) &&
+          slot[drain_done_slot].job.learn && (reads_q[drain_done_slot] >= LEARN_MIN_READS)) begin
+        learn_owed_q[drain_done_slot] <= 1'b1;
+      end
+      if (learn_start) begin
+        learn_owed_q[learn_start_slot] <= 1'b0;
+        learn_running_q <= 1'b1;
+        learn_slot_q <= learn_start_slot;
+      end else if (learn_done_valid) begin
+        learn_running_q <= 1'b0;
+      end
+    end
+  end
+
+  logic [$bits(
+{learn_start_slot, learn_start_key, learn_start_page_type, learn_start_mode}
+)-1:0] learn_request;
+
+  assign learn_request = {
+    learn_start_slot, learn_start_key, learn_start_page_type, learn_start_mode
+  };
+
+  learn_start_held :
+  assert property (learn_start_valid && !learn_start_ready |=> learn_start_valid && $stable(
+      learn_request
+  ))
+  else $error("learner start changed before it was accepted");
+
+  learn_start_owed :
+  assert property (learn_start |-> learn_owed_q[learn_start_slot])
+  else $error("learner started for slot %0d, which owes no run", learn_start_slot);
+
+  learn_start_after_success :
+  assert property (learn_start |-> decode_ok_q[learn_start_slot] && crc_ok_q[learn_start_slot])
+  else $error("learner started for slot %0d without a clean decode", learn_start_slot);
+
+  learn_start_of_job :
+  assert property (learn_start |->
+      learn_start_key == slot[learn_start_slot].job.key &&
+      learn_start_page_type == slot[learn_start_slot].job.page_type &&
+      learn_start_mode == slot[learn_start_slot].read_mode)
+  else $error("learner start for slot %0d carries another job's fields", learn_start_slot);
+
+  learn_one_run :
+  assert property (learn_start_valid |-> !learn_running_q)
+  else $error("learner start offered while a run is in progress");
+
+  learn_done_of_run :
+  assert property (learn_done_valid |-> learn_running_q && learn_done_slot == learn_slot_q)
+  else $error("learner done for slot %0d without its run", learn_done_slot);
+
+  // A job that owes a run reaches its completion entry only through the learner.
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_learn
+    learn_before_completion :
+    assert property (in_complete[index] || !in_use[index] |->
+        !learn_owed_q[index] && !(learn_running_q && learn_slot_q == SLOT_W'(index)))
+    else $error("slot %0d completes before its learner run", index);
+  end
 
   // PROGRESS
   decoder_never_waits :

@@ -1,12 +1,12 @@
 [gold]
-read_slang gold/bs_pkg.sv gold/bs_sched_pkg.sv gold/bs_job_if.sv gold/bs_sense_req_if.sv gold/bs_rx_if.sv gold/bs_dec_if.sv gold/bs_drain_if.sv gold/bs_fifo.sv gold/bs_sched_order.sv gold/bs_job_scheduler.sv --top bs_job_scheduler --allow-toplevel-iface-ports
+read_slang gold/bs_pkg.sv gold/bs_defect_pkg.sv gold/bs_sched_pkg.sv gold/bs_job_if.sv gold/bs_sense_req_if.sv gold/bs_rx_if.sv gold/bs_dec_if.sv gold/bs_drain_if.sv gold/bs_defect_if.sv gold/bs_learn_job_if.sv gold/bs_fifo.sv gold/bs_sched_order.sv gold/bs_job_scheduler.sv --top bs_job_scheduler --allow-toplevel-iface-ports
 prep -top bs_job_scheduler
 flatten
 memory_map
 setundef -undriven -zero
 
 [gate]
-read_slang gate/bs_pkg.sv gate/bs_sched_pkg.sv gate/bs_job_if.sv gate/bs_sense_req_if.sv gate/bs_rx_if.sv gate/bs_dec_if.sv gate/bs_drain_if.sv gate/bs_fifo.sv gate/bs_sched_order.sv gate/bs_job_scheduler.sv --top bs_job_scheduler --allow-toplevel-iface-ports
+read_slang gate/bs_pkg.sv gate/bs_defect_pkg.sv gate/bs_sched_pkg.sv gate/bs_job_if.sv gate/bs_sense_req_if.sv gate/bs_rx_if.sv gate/bs_dec_if.sv gate/bs_drain_if.sv gate/bs_defect_if.sv gate/bs_learn_job_if.sv gate/bs_fifo.sv gate/bs_sched_order.sv gate/bs_job_scheduler.sv --top bs_job_scheduler --allow-toplevel-iface-ports
 prep -top bs_job_scheduler
 flatten
 memory_map
