@@ -1,0 +1,383 @@
+// Defect-map cache with its DRAM master, entry checks, mask expander and learner entry port.
+module bs_defect_cache
+  import bs_pkg::*;
+  import bs_defect_pkg::*;
+(
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  cfg_t                 cfg,
+    bs_defect_if.cache           lookup,
+    bs_learn_if.cache            learn,
+    bs_slot_if.client            mask_port,
+    bs_axi_if.master             axi,
+    output logic [NUM_STATS-1:0] stat_event
+);
+
+  localparam int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS;
+  localparam int unsigned RAM_DEPTH = NUM_LINES * ENTRY_BEATS;
+  localparam int unsigned RAM_ADDR_W = $clog2(RAM_DEPTH);
+  localparam logic [1:0] SOURCE_SCHED = 2'd0;
+  localparam logic [1:0] SOURCE_PREFETCH = 2'd1;
+  localparam logic [1:0] SOURCE_LEARN = 2'd2;
+
+  // ADDRESS STAGE
+  // The learner goes first. The table address is formed on the way to the tag stage.
+  logic              address_valid_q;
+  logic        [1:0] address_source_q;
+  key_t              address_key_q;
+  tid_t              address_tid_q;
+  logic              address_room;
+  logic              tag_empty;
+  logic              tag_ready;
+  logic              take_learn;
+  logic              take_sched;
+  entry_addr_t       table_addr;
+
+  assign address_room = !address_valid_q || tag_empty;
+  assign learn.lookup_ready = rst_n && address_room;
+  assign lookup.lookup_ready = rst_n && address_room && !learn.lookup_valid;
+  assign take_learn = learn.lookup_valid && learn.lookup_ready;
+  assign take_sched = lookup.lookup_valid && lookup.lookup_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      address_valid_q <= 1'b0;
+    end else if (take_learn || take_sched) begin
+      address_valid_q <= 1'b1;
+    end else if (tag_ready) begin
+      address_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_learn) begin
+      address_source_q <= SOURCE_LEARN;
+      address_key_q <= learn.lookup_key;
+      address_tid_q <= '0;
+    end else if (take_sched) begin
+      address_source_q <= lookup.lookup_prefetch ? SOURCE_PREFETCH : SOURCE_SCHED;
+      address_key_q <= lookup.lookup_key;
+      address_tid_q <= lookup.lookup_tid;
+    end
+  end
+
+  assign table_addr = entry_addr(cfg.defect_base, cfg.defect_size_log2, address_key_q);
+
+  // TAG STAGE
+  logic                     alloc_valid;
+  logic        [MSHR_W-1:0] alloc_mshr;
+  entry_addr_t              alloc_addr;
+  logic        [LINE_W-1:0] alloc_line;
+  logic                     fill_done;
+  logic        [MSHR_W-1:0] fill_done_mshr;
+  logic                     fill_done_bad;
+  logic                     expander_idle;
+  logic                     expander_pin;
+  logic        [LINE_W-1:0] expander_pin_line;
+  logic                     expander_start;
+  logic                     answer_idle;
+  logic                     answer_pin;
+  logic        [LINE_W-1:0] answer_pin_line;
+  logic                     answer_start;
+  logic                     start_bad;
+  logic        [LINE_W-1:0] start_line;
+  key_t                     start_key;
+  tid_t                     start_tid;
+  logic                     commit_start;
+  logic                     commit_busy;
+  logic                     hold;
+  logic        [LINE_W-1:0] hold_line;
+  entry_addr_t              hold_addr;
+  logic                     count_hit;
+  logic                     count_miss;
+
+  bs_defect_tags u_tags (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .in_valid         (address_valid_q),
+      .in_ready         (tag_ready),
+      .in_empty         (tag_empty),
+      .in_source        (address_source_q),
+      .in_key           (address_key_q),
+      .in_tid           (address_tid_q),
+      .in_addr          (table_addr),
+      .alloc_valid      (alloc_valid),
+      .alloc_mshr       (alloc_mshr),
+      .alloc_addr       (alloc_addr),
+      .alloc_line       (alloc_line),
+      .fill_done        (fill_done),
+      .fill_done_mshr   (fill_done_mshr),
+      .fill_done_bad    (fill_done_bad),
+      .expander_idle    (expander_idle),
+      .expander_pin     (expander_pin),
+      .expander_pin_line(expander_pin_line),
+      .expander_start   (expander_start),
+      .answer_idle      (answer_idle),
+      .answer_pin       (answer_pin),
+      .answer_pin_line  (answer_pin_line),
+      .answer_start     (answer_start),
+      .start_bad        (start_bad),
+      .start_line       (start_line),
+      .start_key        (start_key),
+      .start_tid        (start_tid),
+      .abandon          (learn.abandon),
+      .commit_start     (commit_start),
+      .commit_busy      (commit_busy),
+      .commit_done      (learn.commit_done),
+      .commit_error     (learn.commit_error),
+      .hold             (hold),
+      .hold_line        (hold_line),
+      .hold_addr        (hold_addr),
+      .count_hit        (count_hit),
+      .count_miss       (count_miss)
+  );
+
+  // LINE RAM
+  logic                  ram_write;
+  logic [RAM_ADDR_W-1:0] ram_write_addr;
+  logic [AXI_DATA_W-1:0] ram_write_data;
+  logic                  ram_read;
+  logic [RAM_ADDR_W-1:0] ram_read_addr;
+  logic [AXI_DATA_W-1:0] ram_read_data;
+
+  bs_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(RAM_DEPTH)
+  ) u_lines (
+      .clk  (clk),
+      .wen  (ram_write),
+      .waddr(ram_write_addr),
+      .wdata(ram_write_data),
+      .ren  (ram_read),
+      .raddr(ram_read_addr),
+      .rdata(ram_read_data)
+  );
+
+  // WRITE PORT
+  // Fill beats win, the commit offers its beat only when the fill leaves the port free.
+  logic                  fill_write;
+  logic [RAM_ADDR_W-1:0] fill_write_addr;
+  logic [AXI_DATA_W-1:0] fill_write_data;
+  logic                  commit_write;
+  logic [RAM_ADDR_W-1:0] commit_write_addr;
+  logic [AXI_DATA_W-1:0] commit_write_data;
+
+  assign ram_write = fill_write || commit_write;
+  assign ram_write_addr = fill_write ? fill_write_addr : commit_write_addr;
+  assign ram_write_data = fill_write ? fill_write_data : commit_write_data;
+
+  // READ PORT
+  // Three readers share the port. Data returns two cycles after the grant, registered, to the
+  // reader that asked.
+  localparam int unsigned READER_ANSWER = 0;
+  localparam int unsigned READER_EXPANDER = 1;
+  localparam int unsigned READER_WRITEBACK = 2;
+  localparam int unsigned NUM_READERS = 3;
+
+  logic [NUM_READERS-1:0]                 read_request;
+  logic [NUM_READERS-1:0][RAM_ADDR_W-1:0] read_addr;
+  logic [NUM_READERS-1:0]                 read_grant;
+  logic [NUM_READERS-1:0]                 read_issued_q;
+  logic [NUM_READERS-1:0]                 read_valid_q;
+  logic [ AXI_DATA_W-1:0]                 read_data_q;
+
+  always_comb begin
+    read_grant = '0;
+    ram_read_addr = read_addr[READER_WRITEBACK];
+    for (int reader = NUM_READERS - 1; reader >= 0; reader--) begin
+      if (read_request[reader]) begin
+        read_grant = NUM_READERS'(1) << reader;
+        ram_read_addr = read_addr[reader];
+      end
+    end
+  end
+
+  assign ram_read = |read_grant;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_issued_q <= '0;
+      read_valid_q  <= '0;
+    end else begin
+      read_issued_q <= read_grant;
+      read_valid_q  <= read_issued_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|read_issued_q) begin
+      read_data_q <= ram_read_data;
+    end
+  end
+
+  // FILL
+  bs_defect_fill #(
+      .RAM_ADDR_W(RAM_ADDR_W)
+  ) u_fill (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_mshr (alloc_mshr),
+      .alloc_addr (alloc_addr),
+      .alloc_line (alloc_line),
+      .arvalid    (axi.arvalid),
+      .arready    (axi.arready),
+      .arid       (axi.arid),
+      .araddr     (axi.araddr),
+      .rvalid     (axi.rvalid),
+      .rready     (axi.rready),
+      .rid        (axi.rid),
+      .rdata      (axi.rdata),
+      .rresp      (axi.rresp),
+      .rlast      (axi.rlast),
+      .ram_write  (fill_write),
+      .ram_addr   (fill_write_addr),
+      .ram_data   (fill_write_data),
+      .done       (fill_done),
+      .done_mshr  (fill_done_mshr),
+      .done_bad   (fill_done_bad)
+  );
+
+  assign axi.arlen = 8'(ENTRY_BEATS - 1);
+  assign axi.arsize = AXI_SIZE_16;
+  assign axi.arburst = AXI_BURST_INCR;
+  assign axi.arcache = AXI_CACHE_MODIFIABLE;
+  assign axi.arprot = '0;
+
+  // MASK EXPANDER
+  logic [Z-1:0] mask_word;
+
+  bs_mask_expander #(
+      .RAM_ADDR_W(RAM_ADDR_W)
+  ) u_expander (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .promote_threshold(cfg.promote_threshold),
+      .start            (expander_start),
+      .start_bad        (start_bad),
+      .start_line       (start_line),
+      .start_key        (start_key),
+      .start_tid        (start_tid),
+      .idle             (expander_idle),
+      .pin_valid        (expander_pin),
+      .pin_line         (expander_pin_line),
+      .read_request     (read_request[READER_EXPANDER]),
+      .read_addr        (read_addr[READER_EXPANDER]),
+      .read_grant       (read_grant[READER_EXPANDER]),
+      .read_valid       (read_valid_q[READER_EXPANDER]),
+      .read_data        (read_data_q),
+      .slot_live        (lookup.slot_live),
+      .slot_gen         (lookup.slot_gen),
+      .mask_en          (mask_port.en),
+      .mask_slot        (mask_port.slot),
+      .mask_addr        (mask_port.addr),
+      .mask_word        (mask_word),
+      .result_valid     (lookup.result_valid),
+      .result_tid       (lookup.result_tid),
+      .result_outcome   (lookup.result_outcome)
+  );
+
+  assign mask_port.we = 1'b1;
+  assign mask_port.planes = NUM_PLANES'(1) << PLANE_M;
+
+  always_comb begin
+    mask_port.wdata = '0;
+    mask_port.wdata[PLANE_M] = mask_word;
+  end
+
+  // ANSWER STREAM
+  bs_defect_answer #(
+      .RAM_ADDR_W(RAM_ADDR_W)
+  ) u_answer (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start         (answer_start),
+      .start_bad     (start_bad),
+      .start_line    (start_line),
+      .start_key     (start_key),
+      .idle          (answer_idle),
+      .pin_valid     (answer_pin),
+      .pin_line      (answer_pin_line),
+      .read_request  (read_request[READER_ANSWER]),
+      .read_addr     (read_addr[READER_ANSWER]),
+      .read_grant    (read_grant[READER_ANSWER]),
+      .read_valid    (read_valid_q[READER_ANSWER]),
+      .read_data     (read_data_q),
+      .answer_valid  (learn.answer_valid),
+      .answer_outcome(learn.answer_outcome),
+      .beat_valid    (learn.beat_valid),
+      .beat_index    (learn.beat_index),
+      .beat_data     (learn.beat_data)
+  );
+
+  // COMMIT AND WRITE-BACK
+  logic readers_on_line;
+
+  assign readers_on_line = (expander_pin && expander_pin_line == hold_line) ||
+      (answer_pin && answer_pin_line == hold_line);
+
+  bs_defect_writeback #(
+      .RAM_ADDR_W(RAM_ADDR_W)
+  ) u_writeback (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hold           (hold),
+      .hold_line      (hold_line),
+      .hold_addr      (hold_addr),
+      .readers_on_line(readers_on_line),
+      .fill_writing   (fill_write),
+      .commit_valid   (learn.commit_valid),
+      .commit_ready   (learn.commit_ready),
+      .commit_data    (learn.commit_data),
+      .commit_last    (learn.commit_last),
+      .commit_start   (commit_start),
+      .commit_busy    (commit_busy),
+      .commit_done    (learn.commit_done),
+      .commit_error   (learn.commit_error),
+      .ram_write      (commit_write),
+      .ram_write_addr (commit_write_addr),
+      .ram_write_data (commit_write_data),
+      .read_request   (read_request[READER_WRITEBACK]),
+      .read_addr      (read_addr[READER_WRITEBACK]),
+      .read_grant     (read_grant[READER_WRITEBACK]),
+      .read_valid     (read_valid_q[READER_WRITEBACK]),
+      .read_data      (read_data_q),
+      .awvalid        (axi.awvalid),
+      .awready        (axi.awready),
+      .awaddr         (axi.awaddr),
+      .wvalid         (axi.wvalid),
+      .wready         (axi.wready),
+      .wdata          (axi.wdata),
+      .wlast          (axi.wlast),
+      .bvalid         (axi.bvalid),
+      .bready         (axi.bready),
+      .bid            (axi.bid),
+      .bresp          (axi.bresp)
+  );
+
+  assign axi.awid = '0;
+  assign axi.awlen = 8'(ENTRY_BEATS - 1);
+  assign axi.awsize = AXI_SIZE_16;
+  assign axi.awburst = AXI_BURST_INCR;
+  assign axi.awcache = AXI_CACHE_MODIFIABLE;
+  assign axi.awprot = '0;
+  assign axi.wstrb = '1;
+
+  // STATISTICS
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stat_event <= '0;
+    end else begin
+      stat_event <= '0;
+      stat_event[STAT_DEFECT_BAD] <= fill_done && fill_done_bad;
+      stat_event[STAT_DEFECT_HITS] <= count_hit;
+      stat_event[STAT_DEFECT_MISSES] <= count_miss;
+    end
+  end
+
+  // UNUSED CONFIGURATION FIELDS
+  logic unused_cfg;
+
+  assign unused_cfg = ^cfg;
+
+endmodule
