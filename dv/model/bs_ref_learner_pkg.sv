@@ -309,6 +309,11 @@ package bs_ref_learner_pkg;
     return result;
   endfunction
 
+  function automatic string learn_slot_text(defect_slot_t slot);
+    return $sformatf("position %0d stuck %0d count %0d age %0d", slot.position, slot.stuck,
+                     slot.count, slot.age);
+  endfunction
+
   function automatic string learn_describe(learn_entry_t entry);
     return $sformatf("key 0x%08h valid %0d slots %0d overflow %0d next column %0d", entry.key,
                      entry.valid, entry.count, entry.overflow, entry.next_column);

@@ -1,6 +1,7 @@
 package bs_ref_model_pkg;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_defect_pkg::*;
   import bs_ref_learner_pkg::*;
 
   localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
@@ -71,6 +72,14 @@ package bs_ref_model_pkg;
   } channel_e;
 
   typedef class bs_ref_job;
+
+  // A learner write-back the model expects on the DRAM port.
+  typedef struct {
+    int unsigned   job_serial;
+    logic [39:0]   address;
+    entry_beats_t  beats;
+    bit            error;  // the DRAM answers this address with an error
+  } learn_write_t;
 
   // What the flash controller model was asked and what it sent back.
   class bs_sense_record;
@@ -164,6 +173,7 @@ package bs_ref_model_pkg;
     bit               crc_failed;
     int unsigned      last_iterations;
     bs_sense_record   record;
+    bs_sense_record   records[$];  // every read of the job, oldest first
     step_e            steps_run[$];
     read_mode_e       modes_read[$];
     longint           submit_cycle;
@@ -174,6 +184,7 @@ package bs_ref_model_pkg;
     cpl_t             cpl;
     bit               send_data;
     bit               send_erased;
+    learn_result_t    learn_result;
     plane_t           x;
     plane_t           stored;
 
@@ -265,6 +276,14 @@ package bs_ref_model_pkg;
     int unsigned    job_serial;
     int unsigned    resets;
 
+    // DEFECT TABLE
+    entry_beats_t   dram_image[logic [39:0]];  // entries by address, as DRAM holds them
+    bit             dram_write_errors[logic [39:0]];  // addresses whose writes fail
+    learn_write_t   learn_writes[$];  // predicted, not yet seen on the port
+    learn_write_t   learn_writes_cut[$];  // predicted before the last reset
+    int unsigned    learn_runs;
+    bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
+
     // STATISTICS
     longint unsigned stat[NUM_STATS];
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
@@ -275,6 +294,7 @@ package bs_ref_model_pkg;
       verbose = 1'b0;
       job_serial = 0;
       resets = 0;
+      learn_runs = 0;
       tid_drops_total = 0;
       matrix_committed = 1'b0;
       foreach (matrix_image[e]) matrix_image[e] = '0;
@@ -302,6 +322,9 @@ package bs_ref_model_pkg;
       foreach (slot_free_known[s]) slot_free_known[s] = 1'b1;
       foreach (stat[n]) stat[n] = 0;
       sense_error = 1'b0;
+      defect_error = 1'b0;
+      learn_writes_cut = learn_writes;
+      learn_writes.delete();
       dec_cfg = RESET_DEC_CFG;
       iter_limits = RESET_ITER_LIMITS;
       erased_threshold = RESET_ERASED_THRESHOLD;
@@ -385,7 +408,10 @@ package bs_ref_model_pkg;
         ADDR_CPL_POP:          observe_pop();
         ADDR_MATRIX_COMMIT:    commit_matrix();
         ADDR_STAT_CLEAR:       foreach (stat[n]) stat[n] = 0;
-        ADDR_IRQ_STATUS:       if (strb[0] && data[2]) sense_error = 1'b0;
+        ADDR_IRQ_STATUS: begin
+          if (strb[0] && data[2]) sense_error = 1'b0;
+          if (strb[0] && data[3]) defect_error = 1'b0;
+        end
         default:               ;
       endcase
     endfunction
@@ -497,6 +523,7 @@ package bs_ref_model_pkg;
               "sense request mode %0d for %s in step %0d", rec.mode, job.describe(), job.step));
       job.state = JOB_WAIT_READ;
       job.record = rec;
+      job.records.push_back(rec);
       job.reads++;
       job.modes_read.push_back(rec.mode);
       rec.job = job;
@@ -714,9 +741,122 @@ package bs_ref_model_pkg;
         slot_free_cycle[job.slot] = packet.end_cycle;
         slot_free_known[job.slot] = cpl_expected.size() < CPL_QUEUE_DEPTH;
       end
+      if (job.status == STATUS_OK && job.learn && job.reads >= 2) begin
+        run_learner(job);
+        if (job.slot >= 0) slot_free_known[job.slot] = 1'b0;
+      end
       cpl_expected.push_back(job.cpl);
       stat[STAT_JOBS_DONE]++;
       note($sformatf("%s output checked", job.describe()));
+    endfunction
+
+    // LEARNER
+    // The entry at an address as the learner will find it, after the writes still in flight.
+    function entry_beats_t entry_as_learned(logic [39:0] address);
+      entry_beats_t beats;
+      for (int i = learn_writes.size() - 1; i >= 0; i--) begin
+        if (learn_writes[i].address == address && !learn_writes[i].error)
+          return learn_writes[i].beats;
+      end
+      if (dram_image.exists(address)) return dram_image[address];
+      foreach (beats[b]) beats[b] = '0;
+      return beats;
+    endfunction
+
+    // Runs after the output packet of a job that completed OK with learning on and two or more
+    // reads. Runs are served in the order the packets ended, so each sees the one before.
+    function void run_learner(bs_ref_job job);
+      learn_job_t     input_job;
+      learn_result_t  result;
+      entry_beats_t   old_beats;
+      entry_outcome_e outcome;
+      learn_write_t   write;
+      logic [39:0]    address = entry_address(job.key);
+
+      input_job.key = job.key;
+      input_job.page_type = job.page_type;
+      input_job.mode = job.record.mode;
+      input_job.table_word = llr_table[job.page_type][job.record.mode];
+      input_job.h = job.record.h;
+      input_job.s1 = job.record.s1;
+      input_job.s2 = job.record.s2;
+      input_job.x = job.x;
+      foreach (input_job.d[c]) input_job.d[c] = '0;
+      for (int r = 1; r < job.records.size(); r++)
+        foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
+
+      old_beats = entry_as_learned(address);
+      outcome = learn_outcome(old_beats, job.key);
+      result = learn_run(outcome, learn_decode(old_beats), input_job,
+                         learn_cfg(learn_cfg_word));
+      learn_runs++;
+      if (outcome == ENTRY_BAD) job.cpl.flags.defect_bad = 1'b1;
+      note($sformatf("%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
+                     job.describe(), result.write ? "write" : "abandon", result.evidence_count,
+                     result.hits, result.flips, result.dropped_age, result.added,
+                     result.dropped_overflow));
+      job.learn_result = result;
+      if (!result.write) return;
+
+      write.job_serial = job.serial;
+      write.address = address;
+      write.beats = result.beats;
+      write.error = dram_write_errors.exists(address);
+      learn_writes.push_back(write);
+      if (write.error) begin
+        stat[STAT_LEARN_ERRORS]++;
+        defect_error = 1'b1;
+      end else begin
+        stat[STAT_LEARN_COMMITS]++;
+        job.cpl.flags.learned = 1'b1;
+      end
+    endfunction
+
+    // A write burst the DRAM slave completed, checked field by field against the prediction.
+    function void observe_entry_write(logic [39:0] address, entry_beats_t beats, bit failed);
+      learn_write_t  write;
+      learn_entry_t  seen;
+      learn_entry_t  wanted;
+      entry_header_t seen_header;
+      entry_header_t wanted_header;
+      string         where;
+      // A burst that closed in the cycle reset came belongs to a run from before the reset.
+      if (learn_writes.size() == 0 && learn_writes_cut.size() > 0)
+        learn_writes.push_back(learn_writes_cut.pop_front());
+      if (learn_writes.size() == 0) begin
+        error($sformatf("entry write to 0x%010h that no learner run predicts", address));
+        return;
+      end
+      write = learn_writes.pop_front();
+      where = $sformatf("learner write of job %0d", write.job_serial);
+      if (address != write.address)
+        error($sformatf("%s to 0x%010h, expected 0x%010h", where, address, write.address));
+      if (failed != write.error)
+        error($sformatf("%s answered %s, the slave was set to %s", where, failed ? "error" : "OKAY",
+                        write.error ? "error" : "OKAY"));
+      seen = learn_decode(beats);
+      wanted = learn_decode(write.beats);
+      seen_header = beats[0];
+      wanted_header = write.beats[0];
+      if (seen_header != wanted_header)
+        error($sformatf("%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
+                        where, learn_describe(seen), seen_header.crc, beats[0],
+                        learn_describe(wanted), wanted_header.crc, write.beats[0]));
+      for (int s = 0; s < int'(ENTRY_SLOTS); s++) begin
+        if (seen.slots[s] != wanted.slots[s]) begin
+          error($sformatf("%s slot %0d is %s, expected %s", where, s,
+                          learn_slot_text(seen.slots[s]), learn_slot_text(wanted.slots[s])));
+          break;
+        end
+      end
+      for (int b = 1; b < int'(ENTRY_BEATS); b++) begin
+        if (beats[b] != write.beats[b]) begin
+          error($sformatf("%s beat %0d is 0x%032h, expected 0x%032h", where, b, beats[b],
+                          write.beats[b]));
+          break;
+        end
+      end
+      if (!failed) dram_image[address] = write.beats;
     endfunction
 
     // COMPLETION QUEUE

@@ -513,13 +513,18 @@ module tb_top;
       tb_error($sformatf("CPL_LEVEL is %0d, expected %0d", status[20:16], model.cpl_expected.size()
                ));
     reg_read_ok(ADDR_IRQ_STATUS, value);
-    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error || value[3])
+    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error ||
+        value[3] != model.defect_error)
       tb_error($sformatf(
-               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d",
+               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d DEFECT_ERROR %0d",
                value,
                model.cpl_expected.size() != 0,
-               model.sense_error
+               model.sense_error,
+               model.defect_error
                ));
+    if (model.learn_writes.size() != 0)
+      tb_error($sformatf("%0d predicted learner write-backs never reached DRAM, the first of job %0d",
+                         model.learn_writes.size(), model.learn_writes[0].job_serial));
   endtask
 
   task automatic require_pool(int unsigned count = 1);

@@ -1,9 +1,23 @@
+// WRITE-BACK SCOREBOARD
+int unsigned learn_writes_seen = 0;
+
+always @(posedge clk) begin
+  if (model != null) begin
+    while (learn_writes_seen < dram.write_log.size()) begin
+      model.observe_entry_write(dram.write_log[learn_writes_seen].addr,
+                                dram.write_log[learn_writes_seen].data,
+                                dram.write_log[learn_writes_seen].resp != 2'b00);
+      learn_writes_seen++;
+    end
+  end
+end
+
 // DEFECT TABLE
 // Places an entry in DRAM behind the block's back, as firmware would at power-up.
 task automatic learn_dram_put(input logic [29:0] key, input entry_beats_t beats);
   logic [39:0] address = model.entry_address(key);
-  for (int b = 0; b < int'(bs_defect_pkg::ENTRY_BEATS); b++)
-    dram.memory[(address>>4)+b] = beats[b];
+  dram.preload_entry(address, beats);
+  model.dram_image[address] = beats;
 endtask
 
 // The entry the learner leaves once every stuck cell of a page is promoted.
@@ -107,3 +121,8 @@ endtask
 
 // TEST PROCESSES
 `BS_TEST("mask_fer", test_mask_fer)
+
+final begin
+  if (model != null && model.learn_runs > 0)
+    $display("learner: %0d runs, %0d write-backs checked", model.learn_runs, learn_writes_seen);
+end
