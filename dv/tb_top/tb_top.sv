@@ -5,6 +5,10 @@ module tb_top;
   import bs_dec_model_pkg::*;
   import bs_ref_model_pkg::*;
   import bs_ref_learner_pkg::*;
+  import bs_defect_pkg::defect_slot_t;
+  import bs_defect_pkg::ENTRY_SLOTS;
+  import bs_defect_pkg::AGE_W;
+  import bs_defect_pkg::HIT_COUNT_W;
 
   localparam int unsigned AXI_ID_W = 3;
   localparam int unsigned AXI_ADDR_W = 40;

@@ -30,6 +30,622 @@ task automatic learn_preload_promoted(input logic [29:0] key, input int unsigned
   learn_dram_put(key, learn_encode(entry));
 endtask
 
+// HELPERS
+localparam int unsigned LEARN_WORN_RBER = 21000;  // 3-bit reads decode only without the stuck cells
+localparam logic [31:0] LEARN_LIMITS = 32'h1414_1401;  // a hard decode fails at one iteration
+
+int unsigned learn_serial_base = 0;
+
+task automatic learn_setup(input bit popping = 1'b1);
+  flow_setup(popping);
+  flash.channel = CHANNEL_SIMPLE;
+  reg_write_ok(ADDR_ITER_LIMITS, LEARN_LIMITS);
+  learn_serial_base = model.jobs.size();
+endtask
+
+task automatic learn_set_cfg(input int unsigned reliability, input int unsigned promote,
+                             input int unsigned age_limit);
+  reg_write_ok(ADDR_LEARN_CFG, {12'h0, 4'(age_limit), 4'h0, 4'(promote), 4'h0, 4'(reliability)});
+endtask
+
+// A clean page with stuck cells, so that evidence comes from the stuck cells alone.
+task automatic learn_page(input logic [29:0] key, input int source, input int unsigned wrong,
+                          input int unsigned matching, output int unsigned position[$],
+                          input int unsigned column_low = 0,
+                          input int unsigned column_high = NUM_COLS - 1);
+  int unsigned word = source % pool_size;
+  bit          taken[int unsigned];
+  flash.set_page(key, word, 0, 0);
+  position.delete();
+  while (position.size() < wrong + matching) begin
+    int unsigned candidate = $urandom_range(Z * column_high + Z - 1, Z * column_low);
+    bit          data = flash.pool[word*NUM_COLS+candidate/Z][candidate%Z];
+    bit          is_wrong = position.size() < wrong;
+    if (taken.exists(candidate)) continue;
+    taken[candidate] = 1'b1;
+    position.push_back(candidate);
+    flash.add_stuck(key, candidate, is_wrong ? !data : data);
+  end
+endtask
+
+// Submits a job with its learn enable and returns its index in the model's job list.
+task automatic learn_submit(input logic [29:0] key, input step_e first_step,
+                            input step_e last_step, input bit learn, output int index,
+                            input page_type_e page_type = PAGE_LOWER);
+  logic err;
+  while (model.queued.size() >= JOB_QUEUE_DEPTH - 1) @(posedge clk);
+  index = model.jobs.size();
+  submit_job(flow_new_tag(), key, page_type, first_step, last_step, learn, err);
+  if (err !== 1'b0) tb_error("JOB_SUBMIT refused");
+  if (model.jobs.size() != index + 1) tb_error("the model did not see the submit");
+endtask
+
+// The entry of a key as the model holds it.
+function automatic learn_entry_t learn_image(logic [29:0] key);
+  logic [39:0]  address = model.entry_address(key);
+  entry_beats_t beats;
+  foreach (beats[b]) beats[b] = '0;
+  if (model.dram_image.exists(address)) beats = model.dram_image[address];
+  return learn_decode(beats);
+endfunction
+
+function automatic int learn_find(learn_entry_t entry, int unsigned position);
+  for (int s = 0; s < int'(entry.count); s++) if (entry.slots[s].position == position) return s;
+  return -1;
+endfunction
+
+task automatic learn_expect_job(input int index, input status_e status, input bit learned,
+                                input string what);
+  bs_ref_job job = model.jobs[index];
+  if (job.state != JOB_DONE || job.status != status || job.cpl.flags.learned != learned)
+    tb_error($sformatf("%s: %s ended %s learned %0d, expected %s learned %0d", what,
+                       job.describe(), job.status.name(), job.cpl.flags.learned, status.name(),
+                       learned));
+endtask
+
+// The DRAM holds what the model holds, once the block is idle.
+task automatic learn_expect_dram(input logic [29:0] key);
+  entry_beats_t held;
+  entry_beats_t wanted;
+  logic [39:0]  address = model.entry_address(key);
+  dram.peek_entry(address, held);
+  foreach (wanted[b]) wanted[b] = '0;
+  if (model.dram_image.exists(address)) wanted = model.dram_image[address];
+  foreach (held[b]) begin
+    if (held[b] != wanted[b]) begin
+      tb_error($sformatf("DRAM entry of key 0x%08h beat %0d is 0x%032h, expected 0x%032h", key,
+                         b, held[b], wanted[b]));
+      break;
+    end
+  end
+endtask
+
+// Preloads an entry into DRAM and the model alike.
+task automatic learn_preload(input learn_entry_t entry);
+  learn_dram_put(entry.key, learn_encode(entry));
+endtask
+
+function automatic defect_slot_t learn_slot(int unsigned position, bit stuck, int unsigned count,
+                                            int unsigned age);
+  defect_slot_t slot = '0;
+  slot.position = POSITION_W'(position);
+  slot.stuck = stuck;
+  slot.count = HIT_COUNT_W'(count);
+  slot.age = AGE_W'(age);
+  return slot;
+endfunction
+
+// Fills an entry from slots given in any order.
+function automatic learn_entry_t learn_entry_of(logic [29:0] key, defect_slot_t slots[$],
+                                                int unsigned next_column = 0,
+                                                int unsigned overflow = 0);
+  learn_entry_t entry = learn_empty(key);
+  learn_sort_positions(slots);
+  entry.valid = 1'b1;
+  entry.count = slots.size();
+  entry.next_column = next_column;
+  entry.overflow = overflow;
+  foreach (slots[i]) entry.slots[i] = slots[i];
+  return entry;
+endfunction
+
+function automatic bit learn_data_bit(logic [29:0] key, int unsigned position);
+  int unsigned word = flash.media[key].source % pool_size;
+  return flash.pool[word*NUM_COLS+position/Z][position%Z];
+endfunction
+
+task automatic learn_drop_stuck(input logic [29:0] key);
+  for (int i = flash.stuck.size() - 1; i >= 0; i--) if (flash.stuck[i].key == key) flash.stuck.delete(i);
+endtask
+
+task automatic learn_expect_slot(input learn_entry_t entry, input int unsigned position,
+                                 input bit stuck, input int unsigned count, input int unsigned age,
+                                 input string what);
+  int s = learn_find(entry, position);
+  if (s < 0) begin
+    tb_error($sformatf("%s: no slot at position %0d", what, position));
+    return;
+  end
+  if (entry.slots[s].stuck != stuck || entry.slots[s].count != count || entry.slots[s].age != age)
+    tb_error($sformatf("%s: %s, expected stuck %0d count %0d age %0d", what,
+                       learn_slot_text(entry.slots[s]), stuck, count, age));
+endtask
+
+task automatic learn_expect_absent(input learn_entry_t entry, input int unsigned position,
+                                   input string what);
+  if (learn_find(entry, position) >= 0)
+    tb_error($sformatf("%s: position %0d holds a slot", what, position));
+endtask
+
+// TESTS
+
+// Stuck cells promoted after PROMOTE retried jobs on one page, then masked on its next read.
+task automatic test_learn_promote();
+  logic [29:0]  key;
+  int unsigned  position[$];
+  int           index;
+  int unsigned  promote;
+  learn_entry_t entry;
+  learn_setup();
+  for (int round = 0; round < 2; round++) begin
+    promote = (round == 0) ? 3 : 5;
+    learn_set_cfg(4, promote, 8);
+    key = flow_new_key();
+    learn_page(key, round + 2, 6, 0, position);
+    for (int n = 1; n <= int'(promote); n++) begin
+      learn_submit(key, STEP_HARD, (n % 2) ? STEP_SOFT2 : STEP_SOFT3, 1'b1, index);
+      wait_idle();
+      learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+      entry = learn_image(key);
+      if (entry.count != position.size() || entry.next_column != n)
+        tb_error($sformatf("after job %0d the entry is %s", n, learn_describe(entry)));
+      foreach (position[i])
+      learn_expect_slot(entry, position[i], !learn_data_bit(key, position[i]), n, 0, "promotion");
+      learn_expect_dram(key);
+    end
+
+    // the next read of the page fails unmasked and decodes masked
+    reg_write_ok(ADDR_ITER_LIMITS, 32'h1401_1401);
+    learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, index);
+    wait_idle();
+    if (model.jobs[index].cpl.step != STEP_MASK || !model.jobs[index].cpl.flags.mask_applied ||
+        model.jobs[index].status != STATUS_OK)
+      tb_error($sformatf("masked job ends 0x%08h", model.jobs[index].cpl));
+    reg_write_ok(ADDR_ITER_LIMITS, LEARN_LIMITS);
+  end
+  flow_finish();
+endtask
+
+// A stuck cell that reads the written value is never evidence, and a slot on it only ages.
+task automatic test_learn_matching();
+  logic [29:0]  key;
+  int unsigned  position[$];
+  int           index;
+  defect_slot_t slots[$];
+  learn_entry_t entry;
+  learn_setup();
+  learn_set_cfg(4, 3, 8);
+  key = flow_new_key();
+  learn_page(key, 5, 2, 6, position);
+  slots.push_back(learn_slot(position[2], learn_data_bit(key, position[2]), 2, 0));
+  slots.push_back(learn_slot(position[3], learn_data_bit(key, position[3]), 6, 4));
+  learn_preload(learn_entry_of(key, slots, 17));
+  for (int n = 1; n <= 4; n++) begin
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+    wait_idle();
+    learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+    entry = learn_image(key);
+    if (entry.count != 4) tb_error($sformatf("job %0d leaves %s", n, learn_describe(entry)));
+    learn_expect_slot(entry, position[0], !learn_data_bit(key, position[0]), n, 0, "wrong cell");
+    learn_expect_slot(entry, position[1], !learn_data_bit(key, position[1]), n, 0, "wrong cell");
+    learn_expect_slot(entry, position[2], learn_data_bit(key, position[2]), 2, n, "aged slot");
+    learn_expect_slot(entry, position[3], learn_data_bit(key, position[3]), 6, 4, "promoted slot");
+    for (int i = 4; i < position.size(); i++) learn_expect_absent(entry, position[i], "matching cell");
+  end
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// Evidence against a slot's stuck value restarts it, promoted or not.
+task automatic test_learn_opposite();
+  logic [29:0]  key;
+  int unsigned  position[$];
+  int           index;
+  defect_slot_t slots[$];
+  learn_entry_t entry;
+  bit           data[3];
+  learn_setup();
+  learn_set_cfg(4, 3, 8);
+  key = flow_new_key();
+  learn_page(key, 7, 3, 0, position);
+  foreach (data[i]) data[i] = learn_data_bit(key, position[i]);
+  slots.push_back(learn_slot(position[0], data[0], 2, 1));
+  slots.push_back(learn_slot(position[1], data[1], 9, 0));
+  slots.push_back(learn_slot(position[2], !data[2], 1, 5));
+  learn_preload(learn_entry_of(key, slots, 143));
+  learn_submit(key, STEP_HARD, STEP_SOFT3, 1'b1, index);
+  wait_idle();
+  learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+  entry = learn_image(key);
+  learn_expect_slot(entry, position[0], !data[0], 1, 0, "unpromoted, opposite");
+  learn_expect_slot(entry, position[1], !data[1], 1, 0, "promoted, opposite");
+  learn_expect_slot(entry, position[2], !data[2], 2, 0, "same direction");
+  if (entry.next_column != 0) tb_error($sformatf("next scan column %0d after 143", entry.next_column));
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// Unpromoted slots without evidence age by one a job and are dropped at AGE_LIMIT.
+task automatic test_learn_ageing();
+  logic [29:0]  key;
+  int unsigned  position[$];
+  int           index;
+  defect_slot_t slots[$];
+  learn_entry_t entry;
+  int unsigned  quiet[6];
+  learn_setup();
+  learn_set_cfg(4, 4, 3);
+  key = flow_new_key();
+  learn_page(key, 9, 1, 0, position);
+  foreach (quiet[i]) quiet[i] = 1000 + 5000 * i + i;
+  slots.push_back(learn_slot(quiet[0], 1, 1, 0));
+  slots.push_back(learn_slot(quiet[1], 0, 2, 1));
+  slots.push_back(learn_slot(quiet[2], 1, 3, 2));
+  slots.push_back(learn_slot(quiet[3], 0, 4, 0));
+  slots.push_back(learn_slot(quiet[4], 1, 15, 14));
+  slots.push_back(learn_slot(quiet[5], 0, 3, 15));
+  learn_preload(learn_entry_of(key, slots, 40, 16'hFFFE));
+  for (int n = 1; n <= 3; n++) begin
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+    wait_idle();
+    learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+    entry = learn_image(key);
+    if (n < 3) learn_expect_slot(entry, quiet[0], 1, 1, n, "age from 0");
+    else learn_expect_absent(entry, quiet[0], "age from 0 at the limit");
+    if (n < 2) learn_expect_slot(entry, quiet[1], 0, 2, 1 + n, "age from 1");
+    else learn_expect_absent(entry, quiet[1], "age from 1 at the limit");
+    learn_expect_absent(entry, quiet[2], "age from 2 at the limit");
+    learn_expect_absent(entry, quiet[5], "age 15");
+    learn_expect_slot(entry, quiet[3], 0, 4, 0, "promoted, no evidence");
+    learn_expect_slot(entry, quiet[4], 1, 15, 14, "promoted, no evidence");
+    learn_expect_slot(entry, position[0], !learn_data_bit(key, position[0]), n, 0, "wrong cell");
+    if (entry.overflow != 16'hFFFE) tb_error("slots aged out counted as overflow");
+  end
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// A full list meets 64 new positions: scan order from c0, survivor order and overflow count.
+task automatic test_learn_capacity();
+  logic [29:0]  key;
+  int unsigned  position[$];
+  int           index;
+  defect_slot_t slots[$];
+  learn_entry_t entry;
+  int unsigned  kept;
+  learn_setup();
+  learn_set_cfg(4, 3, 8);
+  key = flow_new_key();
+  learn_page(key, 11, 90, 0, position);
+
+  // old slots on quiet cells: 20 promoted, 10 at count 2, 34 at count 1
+  for (int i = 0; i < int'(ENTRY_SLOTS); i++) begin
+    int unsigned spot;
+    do spot = $urandom_range(CODE_BITS - 1); while (learn_find(learn_entry_of(key, slots), spot) >= 0 ||
+                                                   spot inside {position});
+    slots.push_back(learn_slot(spot, 1'($urandom), (i < 20) ? 3 + i % 13 : (i < 30) ? 2 : 1,
+                               $urandom_range(6)));
+  end
+  learn_preload(learn_entry_of(key, slots, 100, 16'hFFC0 + 20));
+  learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+  wait_idle();
+  learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+  entry = learn_image(key);
+  if (entry.count != ENTRY_SLOTS || entry.overflow != 16'hFFFF || entry.next_column != 101)
+    tb_error($sformatf("full entry after one job: %s", learn_describe(entry)));
+  if (model.jobs[index].learn_result.added != ENTRY_SLOTS ||
+      model.jobs[index].learn_result.dropped_overflow != ENTRY_SLOTS)
+    tb_error($sformatf("%0d positions added and %0d dropped, expected 64 and 64",
+                       model.jobs[index].learn_result.added,
+                       model.jobs[index].learn_result.dropped_overflow));
+  kept = 0;
+  foreach (slots[i]) if (slots[i].count >= 2 && learn_find(entry, slots[i].position) >= 0) kept++;
+  if (kept != 30) tb_error($sformatf("%0d of the 30 slots counted 2 or more survived", kept));
+  learn_expect_dram(key);
+
+  // a second job starts from the new scan column, and the count stays saturated
+  learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+  wait_idle();
+  entry = learn_image(key);
+  if (entry.overflow != 16'hFFFF || entry.next_column != 102)
+    tb_error($sformatf("second job leaves %s", learn_describe(entry)));
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// DR5: consistent errors give more than 64 new positions a job. Cells stuck in the parity
+// columns are taken only once the scan column has come round, and then promoted.
+task automatic test_learn_parity_columns();
+  logic [29:0]  key;
+  int unsigned  parity[$];
+  int unsigned  transient[$];
+  int           index;
+  learn_entry_t entry;
+  learn_setup();
+  learn_set_cfg(4, 3, 2);
+  key = flow_new_key();
+  for (int n = 0; n < 5; n++) begin
+    learn_drop_stuck(key);
+    learn_page(key, 13, 90, 0, transient, 0, INFO_COLS - 1);
+    foreach (parity[i]) flash.add_stuck(key, parity[i], !learn_data_bit(key, parity[i]));
+    if (n == 0) begin
+      for (int i = 0; i < 8; i++) begin
+        int unsigned spot = Z * (INFO_COLS + 2 * i) + $urandom_range(Z - 1);
+        parity.push_back(spot);
+        flash.add_stuck(key, spot, !learn_data_bit(key, spot));
+      end
+    end
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+    wait_idle();
+    learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+    entry = learn_image(key);
+    if (model.jobs[index].learn_result.added != ENTRY_SLOTS)
+      tb_error($sformatf("job %0d added %0d positions", n, model.jobs[index].learn_result.added));
+    foreach (parity[i]) begin
+      if (n == 0) learn_expect_absent(entry, parity[i], "parity cell scanned last");
+      else learn_expect_slot(entry, parity[i], !learn_data_bit(key, parity[i]), n, 0,
+                             "parity cell");
+    end
+
+    // jump the scan column to the parity columns, as many jobs would
+    if (n == 0) begin
+      entry.next_column = INFO_COLS - 2;
+      learn_preload(entry);
+    end
+  end
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// A codeword with zero syndrome and a failing CRC-32 writes nothing: the all-ones word of the
+// team's code, read from a page that is not erased.
+task automatic test_learn_miscorrection();
+  logic [29:0] key;
+  int          index[$];
+  int unsigned writes = dram.write_log.size();
+  int unsigned commits;
+  learn_setup();
+  commits = model.stat[STAT_LEARN_COMMITS];
+  for (int n = 0; n < 4; n++) begin
+    int job_index;
+    key = flow_new_key();
+    flash.set_erased(key, 100 + 40 * n);
+    learn_submit(key, STEP_HARD, step_e'(STEP_SOFT2 + n % 2), 1'b1, job_index);
+    index.push_back(job_index);
+  end
+  flow_finish();
+  foreach (index[i]) begin
+    bs_ref_job job = model.jobs[index[i]];
+    if (job.status != STATUS_UNCORRECTABLE || !job.cpl.flags.crc_failed || job.cpl.flags.learned)
+      tb_error($sformatf("%s ends 0x%08h, expected uncorrectable with the CRC failed", job.describe(),
+                         job.cpl));
+  end
+  if (dram.write_log.size() != writes) tb_error("a miscorrected codeword was written to the table");
+  if (model.stat[STAT_LEARN_COMMITS] != commits) tb_error("the model counted a commit");
+endtask
+
+// A write-back answered with an error invalidates the line and counts in LEARN_ERRORS.
+task automatic test_learn_write_error();
+  logic [29:0] key;
+  int unsigned position[$];
+  int          index;
+  int unsigned reads_before;
+  logic [31:0] value;
+  logic [39:0] address;
+  learn_setup();
+  key = flow_new_key();
+  learn_page(key, 17, 5, 0, position);
+  address = model.entry_address(key);
+  learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+  wait_idle();
+  learn_expect_job(index, STATUS_OK, 1'b1, "first job");
+
+  dram.write_errors[address] = 1'b1;
+  model.dram_write_errors[address] = 1'b1;
+  learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+  wait_idle();
+  learn_expect_job(index, STATUS_OK, 1'b0, "job whose write fails");
+  check_stats();
+  reg_read_ok(ADDR_IRQ_STATUS, value);
+  if (!value[3]) tb_error("DEFECT_ERROR not set after a failed write-back");
+  reg_write_ok(ADDR_IRQ_STATUS, 32'h8);
+  learn_expect_dram(key);
+
+  // the line is gone, so the next run reads DRAM again and starts from the old entry
+  dram.write_errors.delete(address);
+  model.dram_write_errors.delete(address);
+  reads_before = 0;
+  foreach (dram.read_log[i]) if (dram.read_log[i].addr == address) reads_before++;
+  learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+  wait_idle();
+  learn_expect_job(index, STATUS_OK, 1'b1, "job after the failed write");
+  foreach (dram.read_log[i]) if (dram.read_log[i].addr == address) reads_before--;
+  if (int'(reads_before) >= 0) tb_error("the entry was not read again after the failed write");
+  if (learn_image(key).slots[0].count != 2) tb_error("the failed write reached the model's table");
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// Keys whose entries fall in one cache set, the first given.
+function automatic void learn_same_set(logic [29:0] first, int unsigned count,
+                                       ref logic [29:0] keys[$]);
+  logic [39:0] address = model.entry_address(first);
+  keys.delete();
+  keys.push_back(first);
+  for (logic [29:0] candidate = first + 1; keys.size() < count; candidate++) begin
+    logic [39:0] other = model.entry_address(candidate);
+    if (other[12:9] == address[12:9] && other != address) begin
+      bit fresh = 1'b1;
+      foreach (keys[i]) if (model.entry_address(keys[i]) == other) fresh = 1'b0;
+      if (fresh) keys.push_back(candidate);
+    end
+  end
+endfunction
+
+// R3 and DR4: while the learner holds its line, prefetches of other keys of the same set fill
+// and evict every other way. Slow DRAM reads keep the learner's lookup open meanwhile.
+task automatic test_learn_set_race();
+  logic [29:0] keys[$];
+  int unsigned position[$];
+  int          index;
+  int unsigned overlaps = 0;
+  learn_setup();
+  learn_same_set(30'h0001_2340, 9, keys);
+  foreach (keys[i]) learn_page(keys[i], 19 + i, 4, 0, position);
+  for (int round = 0; round < 6; round++) begin
+    dram.set_latency(20, (round % 2) ? 400 : 60);
+    dram.set_backpressure($urandom_range(90, 30));
+    for (int n = 0; n < 8; n++) begin
+      int unsigned pick = $urandom_range(keys.size() - 1);
+      learn_submit(keys[pick], STEP_HARD, (n % 3 == 0) ? STEP_MASK : STEP_SOFT2, n % 3 != 2,
+                   index);
+    end
+    wait_idle();
+  end
+
+  // count learner write-backs whose open window saw a read of another line of the set
+  foreach (dram.write_log[w]) begin
+    foreach (dram.read_log[r]) begin
+      if (dram.read_log[r].addr != dram.write_log[w].addr &&
+          dram.read_log[r].addr[12:9] == dram.write_log[w].addr[12:9] &&
+          dram.read_log[r].accept_cycle < dram.write_log[w].response_cycle &&
+          dram.read_log[r].accept_cycle + 2000 > dram.write_log[w].response_cycle) begin
+        overlaps++;
+        break;
+      end
+    end
+  end
+  $display("set race: %0d of %0d write-backs had a same-set fill near them", overlaps,
+           dram.write_log.size());
+  if (overlaps == 0) tb_error("no prefetch of the set came near a learner write-back");
+  foreach (keys[i]) learn_expect_dram(keys[i]);
+  flow_finish();
+endtask
+
+// DR4: two jobs on one codeword update the entry in turn, while mask-step jobs on it expand
+// the entry. The commits move counts and the scan column but keep the promoted set, so every
+// expansion must give the same mask, old entry or new.
+task automatic test_learn_two_jobs();
+  logic [29:0]  key;
+  int unsigned  position[$];
+  int           index;
+  int           masked[$];
+  bit           stuck[$];
+  learn_entry_t entry;
+  learn_setup();
+  learn_set_cfg(4, 3, 8);
+  reg_write_ok(ADDR_ITER_LIMITS, 32'h1401_1401);
+  key = flow_new_key();
+  learn_page(key, 23, 6, 0, position);
+  foreach (position[i]) stuck.push_back(!learn_data_bit(key, position[i]));
+  learn_preload(learn_promoted_entry(key, position, stuck, 3));
+  for (int round = 0; round < 4; round++) begin
+    dram.set_latency(4, 20 + 100 * round);
+    flash.latency_max = 40 + 200 * round;
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+    learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, index);
+    masked.push_back(index);
+    learn_submit(key, STEP_HARD, STEP_SOFT3, 1'b1, index);
+    learn_submit(key, STEP_MASK, STEP_MASK, 1'b1, index);
+    masked.push_back(index);
+  end
+  wait_idle();
+  entry = learn_image(key);
+  foreach (position[i]) learn_expect_slot(entry, position[i], stuck[i], 15, 0, "after many jobs");
+  foreach (masked[i]) begin
+    if (!model.jobs[masked[i]].cpl.flags.mask_applied || model.jobs[masked[i]].status != STATUS_OK)
+      tb_error($sformatf("%s ends 0x%08h", model.jobs[masked[i]].describe(),
+                         model.jobs[masked[i]].cpl));
+  end
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
+// Reset while the learner holds its line, an APB access in the first cycle after it, and
+// learning jobs on the same codeword afterwards.
+task automatic test_learn_reset();
+  logic [29:0] key;
+  int unsigned position[$];
+  int          index;
+  logic [31:0] value;
+  logic        err;
+  learn_setup();
+  key = flow_new_key();
+  learn_page(key, 29, 5, 0, position);
+  for (int round = 0; round < 4; round++) begin
+    dram.set_latency(30, 300);
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+
+    // wait for the output packet, then for the chosen point of the learner's run
+    while (model.jobs[index].state != JOB_DONE) @(posedge clk);
+    case (round)
+      0: wait_cycles(2);
+      1: while (m_axi_arvalid !== 1'b1 && dram.read_log.size() == 0) @(posedge clk);
+      2: while (m_axi_awvalid !== 1'b1 && m_axi_wvalid !== 1'b1) @(posedge clk);
+      default: while (m_axi_bvalid !== 1'b1) @(posedge clk);
+    endcase
+    lock_apb();
+    fork
+      reset_dut($urandom_range(4, 1));
+      begin
+        apb.read_at_release(ADDR_STATUS, value, err);
+        if (err !== 1'b0 || value[2]) tb_error($sformatf("STATUS after reset reads 0x%08h", value));
+      end
+    join
+    apb_lock = 1'b0;
+    wait_cycles(50);
+    learn_setup();
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+    wait_idle();
+    learn_expect_job(index, STATUS_OK, 1'b1, "job after the reset");
+    learn_expect_dram(key);
+  end
+  flow_finish();
+endtask
+
+// The learner alone promotes the stuck cells of a page, and a mask-step job then decodes a
+// read that fails unmasked.
+task automatic test_learn_promote_then_mask();
+  logic [29:0] key;
+  int unsigned position[$];
+  int          index;
+  int unsigned word = 31;
+  learn_setup();
+  learn_set_cfg(4, 3, 8);
+  key = flow_new_key();
+  learn_page(key, word, 48, 0, position);
+  for (int n = 0; n < 3; n++) begin
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
+    wait_idle();
+    learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+  end
+  foreach (position[i])
+  learn_expect_slot(learn_image(key), position[i], !learn_data_bit(key, position[i]), 3, 0,
+                    "learned cell");
+
+  // the same page, now worn: the 3-bit decode of each read fails and its masked decode passes
+  flash.set_page(key, word, LEARN_WORN_RBER, 20000);
+  for (int n = 0; n < 4; n++) begin
+    learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, index);
+    wait_idle();
+    if (model.jobs[index].steps_run.size() != 2 || model.jobs[index].status != STATUS_OK ||
+        !model.jobs[index].cpl.flags.mask_applied)
+      tb_error($sformatf("%s ends 0x%08h after %0d decodes", model.jobs[index].describe(),
+                         model.jobs[index].cpl, model.jobs[index].steps_run.size()));
+  end
+  flow_finish();
+endtask
+
 // MASK-ASSISTED FER
 localparam int unsigned MASK_FER_SEED = 32'h7A5C_0000;  // noise of frame n is seeded MASK_FER_SEED + n
 localparam int unsigned MASK_FER_STUCK = 32;
@@ -120,9 +736,29 @@ task automatic test_mask_fer();
 endtask
 
 // TEST PROCESSES
+`BS_TEST("learn_promote", test_learn_promote)
+`BS_TEST("learn_matching", test_learn_matching)
+`BS_TEST("learn_opposite", test_learn_opposite)
+`BS_TEST("learn_ageing", test_learn_ageing)
+`BS_TEST("learn_capacity", test_learn_capacity)
+`BS_TEST("learn_parity_columns", test_learn_parity_columns)
+`BS_TEST("learn_miscorrection", test_learn_miscorrection)
+`BS_TEST("learn_write_error", test_learn_write_error)
+`BS_TEST("learn_set_race", test_learn_set_race)
+`BS_TEST("learn_two_jobs", test_learn_two_jobs)
+`BS_TEST("learn_reset", test_learn_reset)
+`BS_TEST("learn_promote_then_mask", test_learn_promote_then_mask)
 `BS_TEST("mask_fer", test_mask_fer)
 
 final begin
   if (model != null && model.learn_runs > 0)
-    $display("learner: %0d runs, %0d write-backs checked", model.learn_runs, learn_writes_seen);
+    $display("learner: %0d runs, %0d write-backs checked, DRAM %0d reads and %0d writes",
+             model.learn_runs, learn_writes_seen, dram.read_log.size(), dram.write_log.size());
+  if ($test$plusargs("DRAM_TRACE")) begin
+    foreach (dram.read_log[i])
+      $display("  read 0x%010h id %0d accepted %0d last beat %0d", dram.read_log[i].addr,
+               dram.read_log[i].id, dram.read_log[i].accept_cycle, dram.read_log[i].last_cycle);
+    foreach (model.jobs[i])
+      $display("  %s packet end %0d", model.jobs[i].describe(), model.jobs[i].done_cycle);
+  end
 end
