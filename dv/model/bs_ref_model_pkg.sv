@@ -1,6 +1,7 @@
 package bs_ref_model_pkg;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_ref_defect_pkg::*;
 
   localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
   localparam int unsigned OUT_BEATS = DATA_BEATS + 1;  // data beats and the status beat
@@ -15,6 +16,10 @@ package bs_ref_model_pkg;
   localparam logic [15:0] ADDR_ITER_LIMITS = 16'h0018;
   localparam logic [15:0] ADDR_ERASED_THRESHOLD = 16'h001C;
   localparam logic [15:0] ADDR_SENSE_TIMEOUT = 16'h0020;
+  localparam logic [15:0] ADDR_LEARN_CFG = 16'h0024;
+  localparam logic [15:0] ADDR_DEFECT_BASE_LO = 16'h0028;
+  localparam logic [15:0] ADDR_DEFECT_BASE_HI = 16'h002C;
+  localparam logic [15:0] ADDR_DEFECT_SIZE = 16'h0030;
   localparam logic [15:0] ADDR_JOB_KEY = 16'h0040;
   localparam logic [15:0] ADDR_JOB_SUBMIT = 16'h0044;
   localparam logic [15:0] ADDR_CPL_HEAD = 16'h0048;
@@ -165,6 +170,15 @@ package bs_ref_model_pkg;
     longint           submit_cycle;
     longint           done_cycle;
 
+    // DEFECT MAP
+    bit               lookup_sent;
+    dram_addr_t       entry_addr;
+    mask_result_e     mask_result;
+    plane_t           mask;
+    bit               masked_decode;  // the last decode used the mask
+    bit               defect_bad;
+    bit               defect_bad_either;  // the job ended before it needed the lookup result
+
     // EXPECTED RESULT
     status_e          status;
     cpl_t             cpl;
@@ -183,6 +197,15 @@ package bs_ref_model_pkg;
       record = null;
       send_data = 1'b0;
       send_erased = 1'b0;
+      lookup_sent = 1'b0;
+      mask_result = RESULT_NONE;
+      masked_decode = 1'b0;
+      defect_bad = 1'b0;
+      defect_bad_either = 1'b0;
+    endfunction
+
+    function bit needs_entry();
+      return last_step == STEP_MASK || learn;
     endfunction
 
     function string describe();
@@ -260,6 +283,19 @@ package bs_ref_model_pkg;
     // STATISTICS
     longint unsigned stat[NUM_STATS];
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
+    bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
+    longint unsigned defect_lookups;  // scheduler lookups, exact
+    longint unsigned defect_prefetches;  // prefetches sent, some may be dropped
+    longint unsigned learner_lookups;
+
+    // DEFECT TABLE
+    logic [31:0]    learn_cfg;
+    logic [31:0]    defect_base_lo;
+    logic [31:0]    defect_base_hi;
+    logic [31:0]    defect_size;
+    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    bit             dram_read_error[dram_addr_t];
+    bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
 
     function new();
@@ -294,6 +330,15 @@ package bs_ref_model_pkg;
       foreach (slot_free_known[s]) slot_free_known[s] = 1'b1;
       foreach (stat[n]) stat[n] = 0;
       sense_error = 1'b0;
+      defect_error = 1'b0;
+      defect_lookups = 0;
+      defect_prefetches = 0;
+      learner_lookups = 0;
+      learn_cfg = RESET_LEARN_CFG;
+      defect_base_lo = '0;
+      defect_base_hi = '0;
+      defect_size = 32'(RESET_DEFECT_SIZE);
+      expected_reads.delete();
       dec_cfg = RESET_DEC_CFG;
       iter_limits = RESET_ITER_LIMITS;
       erased_threshold = RESET_ERASED_THRESHOLD;
@@ -362,8 +407,29 @@ package bs_ref_model_pkg;
         ADDR_JOB_SUBMIT:       submit(data, cycle);
         ADDR_CPL_POP:          observe_pop();
         ADDR_MATRIX_COMMIT:    commit_matrix();
-        ADDR_STAT_CLEAR:       foreach (stat[n]) stat[n] = 0;
-        ADDR_IRQ_STATUS:       if (strb[0] && data[2]) sense_error = 1'b0;
+        ADDR_LEARN_CFG:        learn_cfg = merge(learn_cfg, data, strb) & 32'h000F_0F0F;
+        ADDR_DEFECT_BASE_LO: begin
+          defect_base_lo = merge(defect_base_lo, data, strb) & 32'hFFFF_FE00;
+          expected_reads.delete();
+        end
+        ADDR_DEFECT_BASE_HI: begin
+          defect_base_hi = merge(defect_base_hi, data, strb) & 32'h0000_00FF;
+          expected_reads.delete();
+        end
+        ADDR_DEFECT_SIZE: begin
+          defect_size = merge(defect_size, data, strb) & 32'h0000_001F;
+          expected_reads.delete();
+        end
+        ADDR_STAT_CLEAR: begin
+          foreach (stat[n]) stat[n] = 0;
+          defect_lookups = 0;
+          defect_prefetches = 0;
+          learner_lookups = 0;
+        end
+        ADDR_IRQ_STATUS: begin
+          if (strb[0] && data[2]) sense_error = 1'b0;
+          if (strb[0] && data[3]) defect_error = 1'b0;
+        end
         default:               ;
       endcase
     endfunction
@@ -387,6 +453,8 @@ package bs_ref_model_pkg;
       job.key          = key_t'(job_key[KEY_W-1:0]);
       job.step         = job.first_step;
       job.submit_cycle = cycle;
+      job.entry_addr   = key_entry_address(job.key);
+      if (job.needs_entry()) expected_reads[job.entry_addr] = 1'b1;
       if (job.first_step > job.last_step)
         error($sformatf("%s accepted with first step after last", job.describe()));
       if (!matrix_committed) error($sformatf("%s accepted without a valid matrix", job.describe()));
@@ -451,6 +519,7 @@ package bs_ref_model_pkg;
         job.slot = slot;
         job.state = JOB_WAIT_REQUEST;
         slot_job[slot] = job;
+        if (job.needs_entry()) defect_prefetches++;
         // The job was taken shortly before its request appeared, when the channel was idle.
         for (int s = 0; s < slot; s++) begin
           if (slot_job[s] == null && slot_free_known[s] && rec.channel_idle &&
@@ -476,6 +545,7 @@ package bs_ref_model_pkg;
       job.state = JOB_WAIT_READ;
       job.record = rec;
       job.reads++;
+      if (rec.mode == READ_SOFT3 && job.last_step == STEP_MASK) defect_lookup(job);
       job.modes_read.push_back(rec.mode);
       rec.job = job;
       note($sformatf("request tid 0x%02h mode %0d for %s", rec.tid, rec.mode, job.describe()));
@@ -533,14 +603,18 @@ package bs_ref_model_pkg;
     function void decode(bs_ref_job job, bs_sense_record rec);
       plane_t no_mask;
       int unsigned limit = iter_limit(job.step);
+      bit use_mask = job.step == STEP_MASK && job.mask_result == RESULT_BUILT;
       foreach (no_mask[c]) no_mask[c] = '0;
+      if (job.step == STEP_MASK) take_mask_result(job);
       dec.set_offset(offset());
       dec.set_early_term(early_term());
       dec.set_tables(tables());
-      dec.decode_planes(rec.h, rec.s1, rec.s2, no_mask, rec.mode, rec.page_type, 1'b0, limit);
+      dec.decode_planes(rec.h, rec.s1, rec.s2, use_mask ? job.mask : no_mask, rec.mode,
+                        rec.page_type, use_mask, limit);
       job.decodes++;
       job.steps_run.push_back(job.step);
       job.last_iterations = dec.iterations;
+      job.masked_decode = use_mask;
       stat[STAT_DECODES]++;
       stat[STAT_ITERATIONS] += dec.iterations;
       note($sformatf(
@@ -552,7 +626,7 @@ package bs_ref_model_pkg;
            ));
       if (!dec.success) begin
         stat[STAT_DECODE_FAILS]++;
-        escalate(job);
+        escalate(job, rec);
         return;
       end
       if (!dec.syndrome_zero(dec.x))
@@ -560,7 +634,7 @@ package bs_ref_model_pkg;
       if (!crc32_ok(dec.x)) begin
         stat[STAT_CRC_FAILS]++;
         job.crc_failed = 1'b1;
-        escalate(job);
+        escalate(job, rec);
         return;
       end
       job.x = dec.x;
@@ -569,10 +643,17 @@ package bs_ref_model_pkg;
       finish(job, STATUS_OK);
     endfunction
 
-    // Without a defect entry the mask step after a failed 3-bit decode has nothing new to try.
-    function void escalate(bs_ref_job job);
-      if (job.step == job.last_step || job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
-        job.step = job.last_step;
+    // Without a mask the step after a failed 3-bit decode has nothing new to try, so it is
+    // skipped and the job ends in step 3 with the 3-bit iteration count.
+    function void escalate(bs_ref_job job, bs_sense_record rec);
+      if (job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
+        job.step = STEP_MASK;
+        take_mask_result(job);
+        if (job.mask_result == RESULT_BUILT) decode(job, rec);
+        else finish(job, STATUS_UNCORRECTABLE);
+        return;
+      end
+      if (job.step == job.last_step) begin
         finish(job, STATUS_UNCORRECTABLE);
         return;
       end
@@ -588,8 +669,106 @@ package bs_ref_model_pkg;
       job.cpl.step           = job.step;
       job.cpl.iterations     = ITER_W'(job.last_iterations);
       job.cpl.flags.crc_failed = job.crc_failed;
+      job.cpl.flags.mask_applied = job.masked_decode;
+      job.cpl.flags.defect_bad = job.defect_bad;
+      job.defect_bad_either = job.lookup_sent && !job.defect_bad &&
+          job.mask_result == RESULT_BAD;
       job.state              = JOB_FINAL;
       note($sformatf("%s ends %s in step %0d", job.describe(), status.name(), job.step));
+    endfunction
+
+    // DEFECT MAP
+    function logic [3:0] promote_level();
+      return learn_cfg[11:8];
+    endfunction
+
+    function dram_addr_t defect_base();
+      return {defect_base_hi[7:0], defect_base_lo[31:9], 9'h000};
+    endfunction
+
+    function dram_addr_t key_entry_address(key_t key);
+      return entry_address(defect_base(), defect_size[4:0], key);
+    endfunction
+
+    function void image_entry(dram_addr_t addr, output entry_beats_t beats);
+      if (dram_image.exists(addr)) beats = dram_image[addr];
+      else foreach (beats[b]) beats[b] = '0;
+    endfunction
+
+    // Entries the test writes into DRAM before the cache can hold them.
+    function void preload_entry(dram_addr_t addr, entry_beats_t beats);
+      dram_image[addr] = beats;
+    endfunction
+
+    function void set_read_error(dram_addr_t addr);
+      dram_read_error[addr] = 1'b1;
+    endfunction
+
+    // A learner write-back as the DRAM port completed it. An error response leaves DRAM as it was.
+    function void apply_learner_commit(dram_addr_t addr, entry_beats_t beats, bit okay);
+      if (okay) dram_image[addr] = beats;
+      else defect_error = 1'b1;
+    endfunction
+
+    function void count_learner_lookup();
+      learner_lookups++;
+    endfunction
+
+    // The lookup is decided on the table as it stands when the 3-bit request is issued.
+    function void defect_lookup(bs_ref_job job);
+      entry_beats_t beats;
+      int unsigned  positions[$];
+      job.lookup_sent = 1'b1;
+      job.entry_addr = key_entry_address(job.key);
+      defect_lookups++;
+      image_entry(job.entry_addr, beats);
+      job.mask_result = mask_result(beats, dram_read_error.exists(job.entry_addr), job.key,
+                                    promote_level());
+      promoted_positions(beats, promote_level(), positions);
+      m_plane(positions, job.mask);
+      note($sformatf("%s lookup at 0x%010h gives %s with %0d positions", job.describe(),
+                     job.entry_addr, job.mask_result.name(), positions.size()));
+    endfunction
+
+    // The job waits for the result here, so the defect-bad flag is exact.
+    function void take_mask_result(bs_ref_job job);
+      if (!job.lookup_sent) error($sformatf("%s reached the mask step without a lookup",
+                                            job.describe()));
+      job.defect_bad = job.mask_result == RESULT_BAD;
+    endfunction
+
+    // A result that arrives after the job has ended may or may not reach its completion.
+    function bit cpl_matches(bs_ref_job job, logic [31:0] value);
+      cpl_t mask = '1;
+      if (job.defect_bad_either) mask.flags.defect_bad = 1'b0;
+      return (value & mask) == (job.cpl & mask);
+    endfunction
+
+    // Every AXI read the block issues, in handshake order.
+    function void observe_dram_read(dram_addr_t addr, int unsigned id);
+      stat[STAT_DEFECT_MISSES]++;
+      if (!expected_reads.exists(addr))
+        error($sformatf("DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
+                        addr, id));
+    endfunction
+
+    function void observe_fill(dram_addr_t addr, entry_beats_t beats, bit response_error);
+      if (fill_bad(beats, response_error)) begin
+        stat[STAT_DEFECT_BAD]++;
+        defect_error = 1'b1;
+      end
+    endfunction
+
+    // Hits and misses depend on cache timing. Their sum lies between the lookups and the
+    // lookups with every prefetch.
+    function string check_defect_counts(longint unsigned hits, longint unsigned misses);
+      longint unsigned low = defect_lookups + learner_lookups;
+      longint unsigned high = low + defect_prefetches;
+      if (hits + misses < low || hits + misses > high)
+        return $sformatf(
+            "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
+            hits, misses, low, high, defect_lookups, learner_lookups, defect_prefetches);
+      return "";
     endfunction
 
     // OUTPUT PACKET
@@ -604,7 +783,7 @@ package bs_ref_model_pkg;
       foreach (jobs[i]) begin
         if (jobs[i].state == JOB_FINAL && jobs[i].tag == packet.tid) begin
           if (job == null) job = jobs[i];
-          if (count > 0 && packet.data[count-1][31:0] == jobs[i].cpl &&
+          if (count > 0 && cpl_matches(jobs[i], packet.data[count-1][31:0]) &&
               packet.data[count-1][61:32] == jobs[i].key) begin
             job = jobs[i];
             break;
@@ -646,6 +825,7 @@ package bs_ref_model_pkg;
 
       // status beat
       status_beat = packet.data[count-1];
+      if (cpl_matches(job, status_beat[31:0])) job.cpl = status_beat[31:0];
       if (status_beat[31:0] != job.cpl)
         error($sformatf(
               "%s status beat entry 0x%08h, expected 0x%08h",

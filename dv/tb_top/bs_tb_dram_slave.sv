@@ -272,9 +272,7 @@ module bs_tb_dram_slave #(
 
   function automatic void reset_state();
     foreach (reads[i]) begin
-      foreach (reads[i][j]) begin
-        if (strays_after_reset) strays.push_back(reads[i][j]);
-      end
+      for (int j = 0; j < reads[i].size(); j++) if (strays_after_reset) strays.push_back(reads[i][j]);
       reads[i].delete();
     end
     responses.delete();

@@ -14,6 +14,7 @@ rtl/checkers/bs_output_formatter_checker.sv
 rtl/checkers/bs_output_formatter_bind.sv
 +incdir+dv/tb_top
 dv/model/bs_dec_model_pkg.sv
+dv/model/bs_ref_defect_pkg.sv
 dv/model/bs_ref_model_pkg.sv
 dv/model/bs_ref_regs_pkg.sv
 dv/tb_top/bs_tb_apb_master.sv

@@ -3,6 +3,7 @@
 module tb_top;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_ref_defect_pkg::*;
   import bs_ref_model_pkg::*;
 
   localparam int unsigned AXI_ID_W = 3;
@@ -292,6 +293,41 @@ module tb_top;
     end
   end
 
+  // DRAM READ SCOREBOARD
+  // Every read address is checked against the entries of the jobs, and every burst is judged
+  // on the data and responses it carried, which fixes DEFECT_BAD and DEFECT_MISSES.
+  entry_beats_t dram_fill_data[8];
+  int unsigned  dram_fill_beats[8];
+  bit           dram_fill_error[8];
+  dram_addr_t   dram_fill_addr[8];
+  bit           dram_fill_open[8];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      foreach (dram_fill_open[i]) dram_fill_open[i] = 1'b0;
+    end else if (model != null) begin
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && dram_fill_open[m_axi_rid]) begin
+        if (dram_fill_beats[m_axi_rid] < ENTRY_BEATS)
+          dram_fill_data[m_axi_rid][dram_fill_beats[m_axi_rid]] = m_axi_rdata;
+        if (m_axi_rresp != 2'b00) dram_fill_error[m_axi_rid] = 1'b1;
+        dram_fill_beats[m_axi_rid]++;
+        if (m_axi_rlast === 1'b1) begin
+          if (dram_fill_beats[m_axi_rid] == ENTRY_BEATS)
+            model.observe_fill(dram_fill_addr[m_axi_rid], dram_fill_data[m_axi_rid],
+                               dram_fill_error[m_axi_rid]);
+          dram_fill_open[m_axi_rid] = 1'b0;
+        end
+      end
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        model.observe_dram_read(m_axi_araddr, m_axi_arid);
+        dram_fill_addr[m_axi_arid] = m_axi_araddr;
+        dram_fill_beats[m_axi_arid] = 0;
+        dram_fill_error[m_axi_arid] = 1'b0;
+        dram_fill_open[m_axi_arid] = 1'b1;
+      end
+    end
+  end
+
   // RESET BEHAVIOUR AT THE PORTS
   always @(posedge clk) begin
     if (rst_n !== 1'b1 && !power_on) begin
@@ -500,24 +536,31 @@ module tb_top;
     logic [31:0] value;
     logic [31:0] status;
     stat_e       name;
+    logic [31:0] hits;
+    string       defect_text;
     for (int n = 0; n < NUM_STATS; n++) begin
       reg_read_ok(ADDR_STAT + 16'(4 * n), value);
       name = stat_e'(n);
-      if (n != STAT_STALL_CYCLES && value != 32'(model.stat[n]))
+      if (n == STAT_DEFECT_HITS) hits = value;
+      if (n != STAT_STALL_CYCLES && n != STAT_DEFECT_HITS && value != 32'(model.stat[n]))
         tb_error($sformatf(
                  "STAT %0d (%s) is %0d, expected %0d", n, name.name(), value, model.stat[n]));
     end
+    defect_text = model.check_defect_counts(hits, model.stat[STAT_DEFECT_MISSES]);
+    if (defect_text != "") tb_error(defect_text);
     reg_read_ok(ADDR_STATUS, status);
     if (status[20:16] != model.cpl_expected.size())
       tb_error($sformatf("CPL_LEVEL is %0d, expected %0d", status[20:16], model.cpl_expected.size()
                ));
     reg_read_ok(ADDR_IRQ_STATUS, value);
-    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error || value[3])
+    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error ||
+        value[3] != model.defect_error)
       tb_error($sformatf(
-               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d",
+               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d DEFECT_ERROR %0d",
                value,
                model.cpl_expected.size() != 0,
-               model.sense_error
+               model.sense_error,
+               model.defect_error
                ));
   endtask
 
@@ -572,6 +615,7 @@ module tb_top;
 
   `include "tests_regs.svh"
   `include "tests_flow.svh"
+  `include "tests_defect.svh"
 
   // TEST DISPATCH
   initial begin
