@@ -1,18 +1,7 @@
 package bs_ref_learner_pkg;
   import bs_pkg::*;
-  import bs_defect_pkg::*;
   import bs_dec_model_pkg::*;
-
-  typedef logic [AXI_DATA_W-1:0] entry_beats_t[ENTRY_BEATS];
-
-  typedef struct {
-    logic [KEY_W-1:0] key;
-    bit               valid;
-    int unsigned      count;
-    int unsigned      overflow;
-    int unsigned      next_column;
-    defect_slot_t     slots[ENTRY_SLOTS];
-  } learn_entry_t;
+  import bs_ref_defect_pkg::*;
 
   typedef struct packed {
     logic [3:0] reliability;
@@ -35,7 +24,7 @@ package bs_ref_learner_pkg;
 
   typedef struct {
     bit           write;  // commit, otherwise abandon
-    learn_entry_t entry;
+    defect_entry_t entry;
     entry_beats_t beats;
     int unsigned  evidence_count;
     int unsigned  hits;  // same-direction evidence on a used slot
@@ -47,10 +36,7 @@ package bs_ref_learner_pkg;
   } learn_result_t;
 
   // CONFIGURATION
-  localparam logic [31:0] RESET_LEARN_CFG = 32'h0008_0304;
-  localparam logic [15:0] ADDR_LEARN_CFG = 16'h0024;
-
-  function automatic learn_cfg_t learn_cfg(logic [31:0] value);
+  function automatic learn_cfg_t learn_config(logic [31:0] value);
     learn_cfg_t cfg;
     cfg.reliability = value[3:0];
     cfg.promote = value[11:8];
@@ -58,75 +44,11 @@ package bs_ref_learner_pkg;
     return cfg;
   endfunction
 
-  // ENTRY CODING
-  function automatic logic [15:0] learn_crc16(entry_beats_t beats);
-    logic [15:0] crc = 16'hFFFF;
-    for (int b = 0; b < int'(ENTRY_BEATS); b++) begin
-      for (int i = 0; i < 16; i++) begin
-        logic [7:0] value = beats[b][8*i+:8];
-        if (b == 0 && i >= 14) value = '0;
-        crc ^= {value, 8'h00};
-        for (int k = 0; k < 8; k++) crc = crc[15] ? (crc << 1) ^ 16'h1021 : crc << 1;
-      end
-    end
-    return crc;
-  endfunction
-
-  function automatic learn_entry_t learn_empty(logic [KEY_W-1:0] key);
-    learn_entry_t entry;
-    entry.key = key;
-    entry.valid = 1'b0;
-    entry.count = 0;
-    entry.overflow = 0;
-    entry.next_column = 0;
-    foreach (entry.slots[s]) entry.slots[s] = '0;
-    return entry;
-  endfunction
-
-  // Beats of an entry with the CRC-16 filled in.
-  function automatic entry_beats_t learn_encode(learn_entry_t entry);
-    entry_beats_t  beats;
-    entry_header_t header;
-    header = '0;
-    header.key = entry.key;
-    header.valid = entry.valid;
-    header.count = SLOT_COUNT_W'(entry.count);
-    header.overflow = OVERFLOW_W'(entry.overflow);
-    header.next_column = 8'(entry.next_column);
-    beats[0] = header;
-    for (int b = 1; b < int'(ENTRY_BEATS); b++) beats[b] = '0;
-    for (int s = 0; s < int'(entry.count) && s < int'(ENTRY_SLOTS); s++)
-      beats[1+s/SLOTS_PER_BEAT][32*(s%SLOTS_PER_BEAT)+:32] = entry.slots[s];
-    header.crc = learn_crc16(beats);
-    beats[0] = header;
+  // ENTRIES
+  function automatic entry_beats_t learn_encode(defect_entry_t entry);
+    entry_beats_t beats;
+    encode_entry(entry, beats);
     return beats;
-  endfunction
-
-  function automatic learn_entry_t learn_decode(entry_beats_t beats);
-    learn_entry_t  entry;
-    entry_header_t header = beats[0];
-    entry.key = header.key;
-    entry.valid = header.valid;
-    entry.count = header.count;
-    entry.overflow = header.overflow;
-    entry.next_column = header.next_column;
-    foreach (entry.slots[s]) entry.slots[s] = beats[1+s/SLOTS_PER_BEAT][32*(s%SLOTS_PER_BEAT)+:32];
-    return entry;
-  endfunction
-
-  // Outcome of an entry read for a key.
-  function automatic entry_outcome_e learn_outcome(entry_beats_t beats, logic [KEY_W-1:0] key);
-    entry_header_t header = beats[0];
-    learn_entry_t  entry;
-    if (!header.valid) return ENTRY_ABSENT;
-    if (header.crc != learn_crc16(beats) || header.count > ENTRY_SLOTS || header.next_column >= NUM_COLS)
-      return ENTRY_BAD;
-    entry = learn_decode(beats);
-    for (int s = 0; s < int'(entry.count); s++) begin
-      if (entry.slots[s].position >= CODE_BITS) return ENTRY_BAD;
-      if (s > 0 && entry.slots[s].position <= entry.slots[s-1].position) return ENTRY_BAD;
-    end
-    return (header.key == key) ? ENTRY_PRESENT : ENTRY_ABSENT;
   endfunction
 
   function automatic void learn_sort_positions(ref defect_slot_t slots[$]);
@@ -142,27 +64,24 @@ package bs_ref_learner_pkg;
   endfunction
 
   // A promoted entry as the learner leaves it, slots given in any order.
-  function automatic learn_entry_t learn_promoted_entry(logic [KEY_W-1:0] key,
-                                                        int unsigned position[$],
-                                                        bit stuck[$], int unsigned promote,
-                                                        int unsigned next_column = 0);
-    learn_entry_t entry = learn_empty(key);
-    defect_slot_t slots[$];
+  function automatic defect_entry_t learn_promoted_entry(logic [KEY_W-1:0] key,
+                                                         int unsigned position[$],
+                                                         bit stuck[$], int unsigned promote,
+                                                         int unsigned next_column = 0);
+    defect_entry_t entry = empty_entry(key);
+    defect_slot_t  slots[$];
     foreach (position[i]) begin
-      defect_slot_t slot = '0;
-      slot.position = POSITION_W'(position[i]);
+      defect_slot_t slot;
+      slot.position = 16'(position[i]);
       slot.stuck = stuck[i];
-      slot.count = HIT_COUNT_W'(promote);
+      slot.hits = promote;
+      slot.age = 0;
       slots.push_back(slot);
     end
     learn_sort_positions(slots);
-    entry.valid = 1'b1;
     entry.next_column = next_column;
-    foreach (slots[i]) begin
-      if (i >= ENTRY_SLOTS) break;
-      entry.slots[i] = slots[i];
-      entry.count++;
-    end
+    foreach (slots[i]) if (i < ENTRY_SLOTS) add_slot(entry, slots[i].position, slots[i].stuck,
+                                                     slots[i].hits, slots[i].age);
     return entry;
   endfunction
 
@@ -197,17 +116,17 @@ package bs_ref_learner_pkg;
 
   // Survivor order when the list overflows: promoted, higher count, lower age, lower position.
   function automatic bit learn_keeps_before(defect_slot_t a, defect_slot_t b, int unsigned promote);
-    bit promoted_a = a.count >= promote;
-    bit promoted_b = b.count >= promote;
+    bit promoted_a = a.hits >= promote;
+    bit promoted_b = b.hits >= promote;
     if (promoted_a != promoted_b) return promoted_a;
-    if (a.count != b.count) return a.count > b.count;
+    if (a.hits != b.hits) return a.hits > b.hits;
     if (a.age != b.age) return a.age < b.age;
     return a.position < b.position;
   endfunction
 
   // LEARNER
-  function automatic learn_result_t learn_run(input entry_outcome_e outcome,
-                                              input learn_entry_t old, const ref learn_job_t job,
+  function automatic learn_result_t learn_run(input lookup_e outcome,
+                                              input defect_entry_t old, const ref learn_job_t job,
                                               input learn_cfg_t cfg);
     learn_result_t result;
     defect_slot_t  kept[$];
@@ -226,10 +145,10 @@ package bs_ref_learner_pkg;
     result.dropped_age = 0;
     result.added = 0;
     result.dropped_overflow = 0;
-    result.entry = learn_empty(job.key);
+    result.entry = empty_entry(job.key);
     foreach (result.beats[b]) result.beats[b] = '0;
-    if (outcome == ENTRY_BAD) return result;
-    if (outcome != ENTRY_PRESENT) old = learn_empty(job.key);
+    if (outcome == LOOKUP_BAD) return result;
+    if (outcome != LOOKUP_PRESENT) old = empty_entry(job.key);
     start = old.next_column;
     learn_evidence(job, cfg, evidence);
 
@@ -241,16 +160,16 @@ package bs_ref_learner_pkg;
       used[slot.position] = 1'b1;
       if (evidence[c][j]) begin
         if (job.h[c][j] == slot.stuck) begin
-          if (slot.count != 15) slot.count++;
+          if (slot.hits != 15) slot.hits++;
           slot.age = 0;
           result.hits++;
         end else begin
           slot.stuck = job.h[c][j];
-          slot.count = 1;
+          slot.hits = 1;
           slot.age = 0;
           result.flips++;
         end
-      end else if (slot.count < cfg.promote) begin
+      end else if (slot.hits < cfg.promote) begin
         if (slot.age != 15) slot.age++;
         result.aged++;
         if (slot.age >= cfg.age_limit) begin
@@ -269,15 +188,15 @@ package bs_ref_learner_pkg;
         if (!evidence[c][j]) continue;
         result.evidence_count++;
         if (used.exists(c * Z + j) || fresh.size() >= ENTRY_SLOTS) continue;
-        slot = '0;
-        slot.position = POSITION_W'(c * Z + j);
+        slot.position = 16'(c * Z + j);
         slot.stuck = job.h[c][j];
-        slot.count = 1;
+        slot.hits = 1;
+        slot.age = 0;
         fresh.push_back(slot);
       end
     end
     result.added = fresh.size();
-    if (outcome != ENTRY_PRESENT && fresh.size() == 0) return result;
+    if (outcome != LOOKUP_PRESENT && fresh.size() == 0) return result;
 
     // survivors
     pool = {kept, fresh};
@@ -297,13 +216,12 @@ package bs_ref_learner_pkg;
     learn_sort_positions(pool);
 
     // new entry
-    result.entry = learn_empty(job.key);
-    result.entry.valid = 1'b1;
-    result.entry.count = pool.size();
+    result.entry = empty_entry(job.key);
     result.entry.overflow = old.overflow + result.dropped_overflow;
     if (result.entry.overflow > 16'hFFFF) result.entry.overflow = 16'hFFFF;
     result.entry.next_column = (start + 1) % NUM_COLS;
-    foreach (pool[i]) result.entry.slots[i] = pool[i];
+    foreach (pool[i]) add_slot(result.entry, pool[i].position, pool[i].stuck, pool[i].hits,
+                               pool[i].age);
     result.beats = learn_encode(result.entry);
     result.write = 1'b1;
     return result;
@@ -311,10 +229,10 @@ package bs_ref_learner_pkg;
 
   function automatic string learn_slot_text(defect_slot_t slot);
     return $sformatf("position %0d stuck %0d count %0d age %0d", slot.position, slot.stuck,
-                     slot.count, slot.age);
+                     slot.hits, slot.age);
   endfunction
 
-  function automatic string learn_describe(learn_entry_t entry);
+  function automatic string learn_describe(defect_entry_t entry);
     return $sformatf("key 0x%08h valid %0d slots %0d overflow %0d next column %0d", entry.key,
                      entry.valid, entry.count, entry.overflow, entry.next_column);
   endfunction

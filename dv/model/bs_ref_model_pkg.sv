@@ -1,7 +1,7 @@
 package bs_ref_model_pkg;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
-  import bs_defect_pkg::*;
+  import bs_ref_defect_pkg::*;
   import bs_ref_learner_pkg::*;
 
   localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
@@ -17,6 +17,7 @@ package bs_ref_model_pkg;
   localparam logic [15:0] ADDR_ITER_LIMITS = 16'h0018;
   localparam logic [15:0] ADDR_ERASED_THRESHOLD = 16'h001C;
   localparam logic [15:0] ADDR_SENSE_TIMEOUT = 16'h0020;
+  localparam logic [15:0] ADDR_LEARN_CFG = 16'h0024;
   localparam logic [15:0] ADDR_DEFECT_BASE_LO = 16'h0028;
   localparam logic [15:0] ADDR_DEFECT_BASE_HI = 16'h002C;
   localparam logic [15:0] ADDR_DEFECT_SIZE = 16'h0030;
@@ -76,7 +77,7 @@ package bs_ref_model_pkg;
   // A learner write-back the model expects on the DRAM port.
   typedef struct {
     int unsigned   job_serial;
-    logic [39:0]   address;
+    dram_addr_t    address;
     entry_beats_t  beats;
     bit            error;  // the DRAM answers this address with an error
   } learn_write_t;
@@ -179,6 +180,15 @@ package bs_ref_model_pkg;
     longint           submit_cycle;
     longint           done_cycle;
 
+    // DEFECT MAP
+    bit               lookup_sent;
+    dram_addr_t       entry_addr;
+    mask_result_e     mask_result;
+    plane_t           mask;
+    bit               masked_decode;  // the last decode used the mask
+    bit               defect_bad;
+    bit               defect_bad_either;  // the job ended before it needed the lookup result
+
     // EXPECTED RESULT
     status_e          status;
     cpl_t             cpl;
@@ -198,6 +208,15 @@ package bs_ref_model_pkg;
       record = null;
       send_data = 1'b0;
       send_erased = 1'b0;
+      lookup_sent = 1'b0;
+      mask_result = RESULT_NONE;
+      masked_decode = 1'b0;
+      defect_bad = 1'b0;
+      defect_bad_either = 1'b0;
+    endfunction
+
+    function bit needs_entry();
+      return last_step == STEP_MASK || learn;
     endfunction
 
     function string describe();
@@ -256,10 +275,6 @@ package bs_ref_model_pkg;
     logic [31:0]    iter_limits;
     logic [31:0]    erased_threshold;
     logic [31:0]    sense_timeout;
-    logic [31:0]    learn_cfg_word;
-    logic [31:0]    defect_base_lo;
-    logic [31:0]    defect_base_hi;
-    logic [31:0]    defect_size;
     logic [31:0]    llr_table[4][3];
     logic [31:0]    job_key;
     matrix_entry_t  matrix_image[MAX_EDGES];
@@ -276,17 +291,28 @@ package bs_ref_model_pkg;
     int unsigned    job_serial;
     int unsigned    resets;
 
-    // DEFECT TABLE
-    entry_beats_t   dram_image[logic [39:0]];  // entries by address, as DRAM holds them
-    bit             dram_write_errors[logic [39:0]];  // addresses whose writes fail
+    // LEARNER
+    bit             dram_write_errors[dram_addr_t];  // addresses whose writes fail
     learn_write_t   learn_writes[$];  // predicted, not yet seen on the port
     learn_write_t   learn_writes_cut[$];  // predicted before the last reset
     int unsigned    learn_runs;
-    bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
 
     // STATISTICS
     longint unsigned stat[NUM_STATS];
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
+    bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
+    longint unsigned defect_lookups;  // scheduler lookups, exact
+    longint unsigned defect_prefetches;  // prefetches sent, some may be dropped
+    longint unsigned learner_lookups;
+
+    // DEFECT TABLE
+    logic [31:0]    learn_cfg;
+    logic [31:0]    defect_base_lo;
+    logic [31:0]    defect_base_hi;
+    logic [31:0]    defect_size;
+    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    bit             dram_read_error[dram_addr_t];
+    bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
 
     function new();
@@ -325,14 +351,18 @@ package bs_ref_model_pkg;
       defect_error = 1'b0;
       learn_writes_cut = learn_writes;
       learn_writes.delete();
+      defect_lookups = 0;
+      defect_prefetches = 0;
+      learner_lookups = 0;
+      learn_cfg = RESET_LEARN_CFG;
+      defect_base_lo = '0;
+      defect_base_hi = '0;
+      defect_size = 32'(RESET_DEFECT_SIZE);
+      expected_reads.delete();
       dec_cfg = RESET_DEC_CFG;
       iter_limits = RESET_ITER_LIMITS;
       erased_threshold = RESET_ERASED_THRESHOLD;
       sense_timeout = RESET_SENSE_TIMEOUT;
-      learn_cfg_word = RESET_LEARN_CFG;
-      defect_base_lo = '0;
-      defect_base_hi = '0;
-      defect_size = 32'd10;
       job_key = '0;
       for (int t = 0; t < 4; t++) begin
         llr_table[t][0] = RESET_LLR_HARD;
@@ -358,12 +388,6 @@ package bs_ref_model_pkg;
 
     function int unsigned timeout_cycles();
       return sense_timeout[TIMEOUT_W-1:0];
-    endfunction
-
-    // Byte address of the defect entry of a key.
-    function logic [39:0] entry_address(key_t key);
-      logic [39:0] base = {defect_base_hi[7:0], defect_base_lo};
-      return {bs_defect_pkg::entry_addr(base, defect_size[4:0], key), 9'h000};
     endfunction
 
     function llr_tables_t tables();
@@ -400,14 +424,28 @@ package bs_ref_model_pkg;
         ADDR_ERASED_THRESHOLD: erased_threshold = merge(erased_threshold, data, strb) & 32'hFFFF;
         ADDR_SENSE_TIMEOUT:    sense_timeout = merge(sense_timeout, data, strb) & 32'hFF_FFFF;
         ADDR_JOB_KEY:          job_key = merge(job_key, data, strb) & 32'h3FFF_FFFF;
-        ADDR_LEARN_CFG:        learn_cfg_word = merge(learn_cfg_word, data, strb) & 32'h000F_0F0F;
-        ADDR_DEFECT_BASE_LO:   defect_base_lo = merge(defect_base_lo, data, strb) & 32'hFFFF_FE00;
-        ADDR_DEFECT_BASE_HI:   defect_base_hi = merge(defect_base_hi, data, strb) & 32'h0000_00FF;
-        ADDR_DEFECT_SIZE:      defect_size = merge(defect_size, data, strb) & 32'h0000_001F;
         ADDR_JOB_SUBMIT:       submit(data, cycle);
         ADDR_CPL_POP:          observe_pop();
         ADDR_MATRIX_COMMIT:    commit_matrix();
-        ADDR_STAT_CLEAR:       foreach (stat[n]) stat[n] = 0;
+        ADDR_LEARN_CFG:        learn_cfg = merge(learn_cfg, data, strb) & 32'h000F_0F0F;
+        ADDR_DEFECT_BASE_LO: begin
+          defect_base_lo = merge(defect_base_lo, data, strb) & 32'hFFFF_FE00;
+          expected_reads.delete();
+        end
+        ADDR_DEFECT_BASE_HI: begin
+          defect_base_hi = merge(defect_base_hi, data, strb) & 32'h0000_00FF;
+          expected_reads.delete();
+        end
+        ADDR_DEFECT_SIZE: begin
+          defect_size = merge(defect_size, data, strb) & 32'h0000_001F;
+          expected_reads.delete();
+        end
+        ADDR_STAT_CLEAR: begin
+          foreach (stat[n]) stat[n] = 0;
+          defect_lookups = 0;
+          defect_prefetches = 0;
+          learner_lookups = 0;
+        end
         ADDR_IRQ_STATUS: begin
           if (strb[0] && data[2]) sense_error = 1'b0;
           if (strb[0] && data[3]) defect_error = 1'b0;
@@ -435,6 +473,8 @@ package bs_ref_model_pkg;
       job.key          = key_t'(job_key[KEY_W-1:0]);
       job.step         = job.first_step;
       job.submit_cycle = cycle;
+      job.entry_addr   = key_entry_address(job.key);
+      if (job.needs_entry()) expected_reads[job.entry_addr] = 1'b1;
       if (job.first_step > job.last_step)
         error($sformatf("%s accepted with first step after last", job.describe()));
       if (!matrix_committed) error($sformatf("%s accepted without a valid matrix", job.describe()));
@@ -499,6 +539,7 @@ package bs_ref_model_pkg;
         job.slot = slot;
         job.state = JOB_WAIT_REQUEST;
         slot_job[slot] = job;
+        if (job.needs_entry()) defect_prefetches++;
         // The job was taken shortly before its request appeared, when the channel was idle.
         for (int s = 0; s < slot; s++) begin
           if (slot_job[s] == null && slot_free_known[s] && rec.channel_idle &&
@@ -525,6 +566,7 @@ package bs_ref_model_pkg;
       job.record = rec;
       job.records.push_back(rec);
       job.reads++;
+      if (rec.mode == READ_SOFT3 && job.last_step == STEP_MASK) defect_lookup(job);
       job.modes_read.push_back(rec.mode);
       rec.job = job;
       note($sformatf("request tid 0x%02h mode %0d for %s", rec.tid, rec.mode, job.describe()));
@@ -582,14 +624,18 @@ package bs_ref_model_pkg;
     function void decode(bs_ref_job job, bs_sense_record rec);
       plane_t no_mask;
       int unsigned limit = iter_limit(job.step);
+      bit use_mask = job.step == STEP_MASK && job.mask_result == RESULT_BUILT;
       foreach (no_mask[c]) no_mask[c] = '0;
+      if (job.step == STEP_MASK) take_mask_result(job);
       dec.set_offset(offset());
       dec.set_early_term(early_term());
       dec.set_tables(tables());
-      dec.decode_planes(rec.h, rec.s1, rec.s2, no_mask, rec.mode, rec.page_type, 1'b0, limit);
+      dec.decode_planes(rec.h, rec.s1, rec.s2, use_mask ? job.mask : no_mask, rec.mode,
+                        rec.page_type, use_mask, limit);
       job.decodes++;
       job.steps_run.push_back(job.step);
       job.last_iterations = dec.iterations;
+      job.masked_decode = use_mask;
       stat[STAT_DECODES]++;
       stat[STAT_ITERATIONS] += dec.iterations;
       note($sformatf(
@@ -601,7 +647,7 @@ package bs_ref_model_pkg;
            ));
       if (!dec.success) begin
         stat[STAT_DECODE_FAILS]++;
-        escalate(job);
+        escalate(job, rec);
         return;
       end
       if (!dec.syndrome_zero(dec.x))
@@ -609,7 +655,7 @@ package bs_ref_model_pkg;
       if (!crc32_ok(dec.x)) begin
         stat[STAT_CRC_FAILS]++;
         job.crc_failed = 1'b1;
-        escalate(job);
+        escalate(job, rec);
         return;
       end
       job.x = dec.x;
@@ -618,10 +664,17 @@ package bs_ref_model_pkg;
       finish(job, STATUS_OK);
     endfunction
 
-    // Without a defect entry the mask step after a failed 3-bit decode has nothing new to try.
-    function void escalate(bs_ref_job job);
-      if (job.step == job.last_step || job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
-        job.step = job.last_step;
+    // Without a mask the step after a failed 3-bit decode has nothing new to try, so it is
+    // skipped and the job ends in step 3 with the 3-bit iteration count.
+    function void escalate(bs_ref_job job, bs_sense_record rec);
+      if (job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
+        job.step = STEP_MASK;
+        take_mask_result(job);
+        if (job.mask_result == RESULT_BUILT) decode(job, rec);
+        else finish(job, STATUS_UNCORRECTABLE);
+        return;
+      end
+      if (job.step == job.last_step) begin
         finish(job, STATUS_UNCORRECTABLE);
         return;
       end
@@ -637,8 +690,106 @@ package bs_ref_model_pkg;
       job.cpl.step           = job.step;
       job.cpl.iterations     = ITER_W'(job.last_iterations);
       job.cpl.flags.crc_failed = job.crc_failed;
+      job.cpl.flags.mask_applied = job.masked_decode;
+      job.cpl.flags.defect_bad = job.defect_bad;
+      job.defect_bad_either = job.lookup_sent && !job.defect_bad &&
+          job.mask_result == RESULT_BAD;
       job.state              = JOB_FINAL;
       note($sformatf("%s ends %s in step %0d", job.describe(), status.name(), job.step));
+    endfunction
+
+    // DEFECT MAP
+    function logic [3:0] promote_level();
+      return learn_cfg[11:8];
+    endfunction
+
+    function dram_addr_t defect_base();
+      return {defect_base_hi[7:0], defect_base_lo[31:9], 9'h000};
+    endfunction
+
+    function dram_addr_t key_entry_address(key_t key);
+      return entry_address(defect_base(), defect_size[4:0], key);
+    endfunction
+
+    function void image_entry(dram_addr_t addr, output entry_beats_t beats);
+      if (dram_image.exists(addr)) beats = dram_image[addr];
+      else foreach (beats[b]) beats[b] = '0;
+    endfunction
+
+    // Entries the test writes into DRAM before the cache can hold them.
+    function void preload_entry(dram_addr_t addr, entry_beats_t beats);
+      dram_image[addr] = beats;
+    endfunction
+
+    function void set_read_error(dram_addr_t addr);
+      dram_read_error[addr] = 1'b1;
+    endfunction
+
+    // A learner write-back as the DRAM port completed it. An error response leaves DRAM as it was.
+    function void apply_learner_commit(dram_addr_t addr, entry_beats_t beats, bit okay);
+      if (okay) dram_image[addr] = beats;
+      else defect_error = 1'b1;
+    endfunction
+
+    function void count_learner_lookup();
+      learner_lookups++;
+    endfunction
+
+    // The lookup is decided on the table as it stands when the 3-bit request is issued.
+    function void defect_lookup(bs_ref_job job);
+      entry_beats_t beats;
+      int unsigned  positions[$];
+      job.lookup_sent = 1'b1;
+      job.entry_addr = key_entry_address(job.key);
+      defect_lookups++;
+      image_entry(job.entry_addr, beats);
+      job.mask_result = mask_result(beats, dram_read_error.exists(job.entry_addr), job.key,
+                                    promote_level());
+      promoted_positions(beats, promote_level(), positions);
+      m_plane(positions, job.mask);
+      note($sformatf("%s lookup at 0x%010h gives %s with %0d positions", job.describe(),
+                     job.entry_addr, job.mask_result.name(), positions.size()));
+    endfunction
+
+    // The job waits for the result here, so the defect-bad flag is exact.
+    function void take_mask_result(bs_ref_job job);
+      if (!job.lookup_sent) error($sformatf("%s reached the mask step without a lookup",
+                                            job.describe()));
+      job.defect_bad = job.mask_result == RESULT_BAD;
+    endfunction
+
+    // A result that arrives after the job has ended may or may not reach its completion.
+    function bit cpl_matches(bs_ref_job job, logic [31:0] value);
+      cpl_t mask = '1;
+      if (job.defect_bad_either) mask.flags.defect_bad = 1'b0;
+      return (value & mask) == (job.cpl & mask);
+    endfunction
+
+    // Every AXI read the block issues, in handshake order.
+    function void observe_dram_read(dram_addr_t addr, int unsigned id);
+      stat[STAT_DEFECT_MISSES]++;
+      if (!expected_reads.exists(addr))
+        error($sformatf("DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
+                        addr, id));
+    endfunction
+
+    function void observe_fill(dram_addr_t addr, entry_beats_t beats, bit response_error);
+      if (fill_bad(beats, response_error)) begin
+        stat[STAT_DEFECT_BAD]++;
+        defect_error = 1'b1;
+      end
+    endfunction
+
+    // Hits and misses depend on cache timing. Their sum lies between the lookups and the
+    // lookups with every prefetch.
+    function string check_defect_counts(longint unsigned hits, longint unsigned misses);
+      longint unsigned low = defect_lookups + learner_lookups;
+      longint unsigned high = low + defect_prefetches;
+      if (hits + misses < low || hits + misses > high)
+        return $sformatf(
+            "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
+            hits, misses, low, high, defect_lookups, learner_lookups, defect_prefetches);
+      return "";
     endfunction
 
     // OUTPUT PACKET
@@ -653,7 +804,7 @@ package bs_ref_model_pkg;
       foreach (jobs[i]) begin
         if (jobs[i].state == JOB_FINAL && jobs[i].tag == packet.tid) begin
           if (job == null) job = jobs[i];
-          if (count > 0 && packet.data[count-1][31:0] == jobs[i].cpl &&
+          if (count > 0 && cpl_matches(jobs[i], packet.data[count-1][31:0]) &&
               packet.data[count-1][61:32] == jobs[i].key) begin
             job = jobs[i];
             break;
@@ -695,6 +846,7 @@ package bs_ref_model_pkg;
 
       // status beat
       status_beat = packet.data[count-1];
+      if (cpl_matches(job, status_beat[31:0])) job.cpl = status_beat[31:0];
       if (status_beat[31:0] != job.cpl)
         error($sformatf(
               "%s status beat entry 0x%08h, expected 0x%08h",
@@ -752,7 +904,7 @@ package bs_ref_model_pkg;
 
     // LEARNER
     // The entry at an address as the learner will find it, after the writes still in flight.
-    function entry_beats_t entry_as_learned(logic [39:0] address);
+    function entry_beats_t entry_as_learned(dram_addr_t address);
       entry_beats_t beats;
       for (int i = learn_writes.size() - 1; i >= 0; i--) begin
         if (learn_writes[i].address == address && !learn_writes[i].error)
@@ -769,9 +921,9 @@ package bs_ref_model_pkg;
       learn_job_t     input_job;
       learn_result_t  result;
       entry_beats_t   old_beats;
-      entry_outcome_e outcome;
+      lookup_e        outcome;
       learn_write_t   write;
-      logic [39:0]    address = entry_address(job.key);
+      dram_addr_t     address = key_entry_address(job.key);
 
       input_job.key = job.key;
       input_job.page_type = job.page_type;
@@ -786,11 +938,11 @@ package bs_ref_model_pkg;
         foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
 
       old_beats = entry_as_learned(address);
-      outcome = learn_outcome(old_beats, job.key);
-      result = learn_run(outcome, learn_decode(old_beats), input_job,
-                         learn_cfg(learn_cfg_word));
+      outcome = lookup(old_beats, dram_read_error.exists(address), job.key);
+      result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
       learn_runs++;
-      if (outcome == ENTRY_BAD) job.cpl.flags.defect_bad = 1'b1;
+      count_learner_lookup();
+      if (outcome == LOOKUP_BAD) job.cpl.flags.defect_bad = 1'b1;
       note($sformatf("%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
                      job.describe(), result.write ? "write" : "abandon", result.evidence_count,
                      result.hits, result.flips, result.dropped_age, result.added,
@@ -813,12 +965,10 @@ package bs_ref_model_pkg;
     endfunction
 
     // A write burst the DRAM slave completed, checked field by field against the prediction.
-    function void observe_entry_write(logic [39:0] address, entry_beats_t beats, bit failed);
+    function void observe_entry_write(dram_addr_t address, entry_beats_t beats, bit failed);
       learn_write_t  write;
-      learn_entry_t  seen;
-      learn_entry_t  wanted;
-      entry_header_t seen_header;
-      entry_header_t wanted_header;
+      defect_entry_t seen;
+      defect_entry_t wanted;
       string         where;
       // A burst that closed in the cycle reset came belongs to a run from before the reset.
       if (learn_writes.size() == 0 && learn_writes_cut.size() > 0)
@@ -834,14 +984,12 @@ package bs_ref_model_pkg;
       if (failed != write.error)
         error($sformatf("%s answered %s, the slave was set to %s", where, failed ? "error" : "OKAY",
                         write.error ? "error" : "OKAY"));
-      seen = learn_decode(beats);
-      wanted = learn_decode(write.beats);
-      seen_header = beats[0];
-      wanted_header = write.beats[0];
-      if (seen_header != wanted_header)
+      seen = decode_entry(beats);
+      wanted = decode_entry(write.beats);
+      if (beats[0] != write.beats[0])
         error($sformatf("%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
-                        where, learn_describe(seen), seen_header.crc, beats[0],
-                        learn_describe(wanted), wanted_header.crc, write.beats[0]));
+                        where, learn_describe(seen), beats[0][127:112], beats[0],
+                        learn_describe(wanted), write.beats[0][127:112], write.beats[0]));
       for (int s = 0; s < int'(ENTRY_SLOTS); s++) begin
         if (seen.slots[s] != wanted.slots[s]) begin
           error($sformatf("%s slot %0d is %s, expected %s", where, s,
@@ -856,7 +1004,7 @@ package bs_ref_model_pkg;
           break;
         end
       end
-      if (!failed) dram_image[address] = write.beats;
+      apply_learner_commit(address, write.beats, !failed);
     endfunction
 
     // COMPLETION QUEUE

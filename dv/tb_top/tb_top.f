@@ -18,6 +18,7 @@ rtl/checkers/bs_ldpc_top_checker.sv
 rtl/checkers/bs_ldpc_top_bind.sv
 +incdir+dv/tb_top
 dv/model/bs_dec_model_pkg.sv
+dv/model/bs_ref_defect_pkg.sv
 dv/model/bs_ref_learner_pkg.sv
 dv/model/bs_ref_model_pkg.sv
 dv/model/bs_ref_regs_pkg.sv

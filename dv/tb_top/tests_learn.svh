@@ -15,18 +15,18 @@ end
 // DEFECT TABLE
 // Places an entry in DRAM behind the block's back, as firmware would at power-up.
 task automatic learn_dram_put(input logic [29:0] key, input entry_beats_t beats);
-  logic [39:0] address = model.entry_address(key);
+  logic [39:0] address = model.key_entry_address(key);
   dram.preload_entry(address, beats);
-  model.dram_image[address] = beats;
+  model.preload_entry(address, beats);
 endtask
 
 // The entry the learner leaves once every stuck cell of a page is promoted.
 task automatic learn_preload_promoted(input logic [29:0] key, input int unsigned position[$],
                                       input int unsigned level[$], input page_type_e page_type);
   bit           stuck[$];
-  learn_entry_t entry;
+  defect_entry_t entry;
   foreach (level[i]) stuck.push_back(flash.level_bit(level[i], page_type, 3));
-  entry = learn_promoted_entry(key, position, stuck, model.learn_cfg_word[11:8]);
+  entry = learn_promoted_entry(key, position, stuck, model.promote_level());
   learn_dram_put(key, learn_encode(entry));
 endtask
 
@@ -81,15 +81,15 @@ task automatic learn_submit(input logic [29:0] key, input step_e first_step,
 endtask
 
 // The entry of a key as the model holds it.
-function automatic learn_entry_t learn_image(logic [29:0] key);
-  logic [39:0]  address = model.entry_address(key);
+function automatic defect_entry_t learn_image(logic [29:0] key);
+  dram_addr_t   address = model.key_entry_address(key);
   entry_beats_t beats;
   foreach (beats[b]) beats[b] = '0;
   if (model.dram_image.exists(address)) beats = model.dram_image[address];
-  return learn_decode(beats);
+  return decode_entry(beats);
 endfunction
 
-function automatic int learn_find(learn_entry_t entry, int unsigned position);
+function automatic int learn_find(defect_entry_t entry, int unsigned position);
   for (int s = 0; s < int'(entry.count); s++) if (entry.slots[s].position == position) return s;
   return -1;
 endfunction
@@ -107,7 +107,7 @@ endtask
 task automatic learn_expect_dram(input logic [29:0] key);
   entry_beats_t held;
   entry_beats_t wanted;
-  logic [39:0]  address = model.entry_address(key);
+  logic [39:0]  address = model.key_entry_address(key);
   dram.peek_entry(address, held);
   foreach (wanted[b]) wanted[b] = '0;
   if (model.dram_image.exists(address)) wanted = model.dram_image[address];
@@ -121,31 +121,29 @@ task automatic learn_expect_dram(input logic [29:0] key);
 endtask
 
 // Preloads an entry into DRAM and the model alike.
-task automatic learn_preload(input learn_entry_t entry);
+task automatic learn_preload(input defect_entry_t entry);
   learn_dram_put(entry.key, learn_encode(entry));
 endtask
 
 function automatic defect_slot_t learn_slot(int unsigned position, bit stuck, int unsigned count,
                                             int unsigned age);
-  defect_slot_t slot = '0;
-  slot.position = POSITION_W'(position);
+  defect_slot_t slot;
+  slot.position = 16'(position);
   slot.stuck = stuck;
-  slot.count = HIT_COUNT_W'(count);
-  slot.age = AGE_W'(age);
+  slot.hits = count;
+  slot.age = age;
   return slot;
 endfunction
 
 // Fills an entry from slots given in any order.
-function automatic learn_entry_t learn_entry_of(logic [29:0] key, defect_slot_t slots[$],
+function automatic defect_entry_t learn_entry_of(logic [29:0] key, defect_slot_t slots[$],
                                                 int unsigned next_column = 0,
                                                 int unsigned overflow = 0);
-  learn_entry_t entry = learn_empty(key);
+  defect_entry_t entry = empty_entry(key);
   learn_sort_positions(slots);
-  entry.valid = 1'b1;
-  entry.count = slots.size();
   entry.next_column = next_column;
   entry.overflow = overflow;
-  foreach (slots[i]) entry.slots[i] = slots[i];
+  foreach (slots[i]) add_slot(entry, slots[i].position, slots[i].stuck, slots[i].hits, slots[i].age);
   return entry;
 endfunction
 
@@ -158,7 +156,7 @@ task automatic learn_drop_stuck(input logic [29:0] key);
   for (int i = flash.stuck.size() - 1; i >= 0; i--) if (flash.stuck[i].key == key) flash.stuck.delete(i);
 endtask
 
-task automatic learn_expect_slot(input learn_entry_t entry, input int unsigned position,
+task automatic learn_expect_slot(input defect_entry_t entry, input int unsigned position,
                                  input bit stuck, input int unsigned count, input int unsigned age,
                                  input string what);
   int s = learn_find(entry, position);
@@ -166,12 +164,12 @@ task automatic learn_expect_slot(input learn_entry_t entry, input int unsigned p
     tb_error($sformatf("%s: no slot at position %0d", what, position));
     return;
   end
-  if (entry.slots[s].stuck != stuck || entry.slots[s].count != count || entry.slots[s].age != age)
+  if (entry.slots[s].stuck != stuck || entry.slots[s].hits != count || entry.slots[s].age != age)
     tb_error($sformatf("%s: %s, expected stuck %0d count %0d age %0d", what,
                        learn_slot_text(entry.slots[s]), stuck, count, age));
 endtask
 
-task automatic learn_expect_absent(input learn_entry_t entry, input int unsigned position,
+task automatic learn_expect_absent(input defect_entry_t entry, input int unsigned position,
                                    input string what);
   if (learn_find(entry, position) >= 0)
     tb_error($sformatf("%s: position %0d holds a slot", what, position));
@@ -185,7 +183,7 @@ task automatic test_learn_promote();
   int unsigned  position[$];
   int           index;
   int unsigned  promote;
-  learn_entry_t entry;
+  defect_entry_t entry;
   learn_setup();
   for (int round = 0; round < 2; round++) begin
     promote = (round == 0) ? 3 : 5;
@@ -222,7 +220,7 @@ task automatic test_learn_matching();
   int unsigned  position[$];
   int           index;
   defect_slot_t slots[$];
-  learn_entry_t entry;
+  defect_entry_t entry;
   learn_setup();
   learn_set_cfg(4, 3, 8);
   key = flow_new_key();
@@ -252,7 +250,7 @@ task automatic test_learn_opposite();
   int unsigned  position[$];
   int           index;
   defect_slot_t slots[$];
-  learn_entry_t entry;
+  defect_entry_t entry;
   bit           data[3];
   learn_setup();
   learn_set_cfg(4, 3, 8);
@@ -281,7 +279,7 @@ task automatic test_learn_ageing();
   int unsigned  position[$];
   int           index;
   defect_slot_t slots[$];
-  learn_entry_t entry;
+  defect_entry_t entry;
   int unsigned  quiet[6];
   learn_setup();
   learn_set_cfg(4, 4, 3);
@@ -321,7 +319,7 @@ task automatic test_learn_capacity();
   int unsigned  position[$];
   int           index;
   defect_slot_t slots[$];
-  learn_entry_t entry;
+  defect_entry_t entry;
   int unsigned  kept;
   learn_setup();
   learn_set_cfg(4, 3, 8);
@@ -349,7 +347,7 @@ task automatic test_learn_capacity();
                        model.jobs[index].learn_result.added,
                        model.jobs[index].learn_result.dropped_overflow));
   kept = 0;
-  foreach (slots[i]) if (slots[i].count >= 2 && learn_find(entry, slots[i].position) >= 0) kept++;
+  foreach (slots[i]) if (slots[i].hits >= 2 && learn_find(entry, slots[i].position) >= 0) kept++;
   if (kept != 30) tb_error($sformatf("%0d of the 30 slots counted 2 or more survived", kept));
   learn_expect_dram(key);
 
@@ -370,7 +368,7 @@ task automatic test_learn_parity_columns();
   int unsigned  parity[$];
   int unsigned  transient[$];
   int           index;
-  learn_entry_t entry;
+  defect_entry_t entry;
   learn_setup();
   learn_set_cfg(4, 3, 2);
   key = flow_new_key();
@@ -445,7 +443,7 @@ task automatic test_learn_write_error();
   learn_setup();
   key = flow_new_key();
   learn_page(key, 17, 5, 0, position);
-  address = model.entry_address(key);
+  address = model.key_entry_address(key);
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
   wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b1, "first job");
@@ -471,7 +469,7 @@ task automatic test_learn_write_error();
   learn_expect_job(index, STATUS_OK, 1'b1, "job after the failed write");
   foreach (dram.read_log[i]) if (dram.read_log[i].addr == address) reads_before--;
   if (int'(reads_before) >= 0) tb_error("the entry was not read again after the failed write");
-  if (learn_image(key).slots[0].count != 2) tb_error("the failed write reached the model's table");
+  if (learn_image(key).slots[0].hits != 2) tb_error("the failed write reached the model's table");
   learn_expect_dram(key);
   flow_finish();
 endtask
@@ -479,14 +477,14 @@ endtask
 // Keys whose entries fall in one cache set, the first given.
 function automatic void learn_same_set(logic [29:0] first, int unsigned count,
                                        ref logic [29:0] keys[$]);
-  logic [39:0] address = model.entry_address(first);
+  logic [39:0] address = model.key_entry_address(first);
   keys.delete();
   keys.push_back(first);
   for (logic [29:0] candidate = first + 1; keys.size() < count; candidate++) begin
-    logic [39:0] other = model.entry_address(candidate);
+    logic [39:0] other = model.key_entry_address(candidate);
     if (other[12:9] == address[12:9] && other != address) begin
       bit fresh = 1'b1;
-      foreach (keys[i]) if (model.entry_address(keys[i]) == other) fresh = 1'b0;
+      foreach (keys[i]) if (model.key_entry_address(keys[i]) == other) fresh = 1'b0;
       if (fresh) keys.push_back(candidate);
     end
   end
@@ -541,7 +539,7 @@ task automatic test_learn_two_jobs();
   int           index;
   int           masked[$];
   bit           stuck[$];
-  learn_entry_t entry;
+  defect_entry_t entry;
   learn_setup();
   learn_set_cfg(4, 3, 8);
   reg_write_ok(ADDR_ITER_LIMITS, 32'h1401_1401);
