@@ -48,13 +48,14 @@ UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
-	coverage fer formal pnr model tool-versions tool-commands clean
+	coverage fer mask-fer formal pnr model tool-versions tool-commands clean
 
 help:
 	@echo "make lint elab test    checks run in CI"
 	@echo "make format            formats every SystemVerilog file in place"
 	@echo "make coverage          line and branch coverage of the test list in Verilator"
 	@echo "make fer               RTL frame failures against the floating-point reference"
+	@echo "make mask-fer          block frame failures with and without learned stuck cells"
 	@echo "make synth             synthesis of SYNTH_TOP (default $(SYNTH_TOP)) into $(BUILD)/synth"
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
@@ -165,6 +166,17 @@ fer: $(FER_DIR)/frames_settings.txt $(CODE_POOL)
 	$(PYTHON) dv/run_tests.py --list dv/fer/fer.list --build $(FER_DIR)/run --simulators sim \
 	  --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
 	$(PYTHON) dv/fer/compare.py --dir $(FER_DIR) --exact
+
+# MASK-ASSISTED FER
+# The same frames run unmasked and with their stuck cells learned, through the whole block.
+MASK_FER_DIR := build/mask_fer
+
+mask-fer: $(CODE_POOL)
+	rm -rf $(MASK_FER_DIR)
+	mkdir -p $(MASK_FER_DIR)
+	$(PYTHON) dv/run_tests.py --list dv/fer/mask.list --build $(MASK_FER_DIR)/run --simulators sim \
+	  --jobs $(JOBS) --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
+	$(PYTHON) dv/fer/mask_compare.py --dir $(MASK_FER_DIR) --frames 1000
 
 # NOT BUILT YET
 formal pnr model:

@@ -80,13 +80,9 @@ task automatic learn_submit(input logic [29:0] key, input step_e first_step,
   if (model.jobs.size() != index + 1) tb_error("the model did not see the submit");
 endtask
 
-// The entry of a key as the model holds it.
+// The entry of a key as the model predicts it, write-backs still in flight included.
 function automatic defect_entry_t learn_image(logic [29:0] key);
-  dram_addr_t   address = model.key_entry_address(key);
-  entry_beats_t beats;
-  foreach (beats[b]) beats[b] = '0;
-  if (model.dram_image.exists(address)) beats = model.dram_image[address];
-  return decode_entry(beats);
+  return decode_entry(model.entry_as_learned(model.key_entry_address(key)));
 endfunction
 
 function automatic int learn_find(defect_entry_t entry, int unsigned position);
