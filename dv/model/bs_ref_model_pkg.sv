@@ -2,6 +2,8 @@ package bs_ref_model_pkg;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
   import bs_ref_stall_pkg::*;
+  import bs_ref_defect_pkg::*;
+  import bs_ref_learner_pkg::*;
 
   localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
   localparam int unsigned OUT_BEATS = DATA_BEATS + 1;  // data beats and the status beat
@@ -16,6 +18,10 @@ package bs_ref_model_pkg;
   localparam logic [15:0] ADDR_ITER_LIMITS = 16'h0018;
   localparam logic [15:0] ADDR_ERASED_THRESHOLD = 16'h001C;
   localparam logic [15:0] ADDR_SENSE_TIMEOUT = 16'h0020;
+  localparam logic [15:0] ADDR_LEARN_CFG = 16'h0024;
+  localparam logic [15:0] ADDR_DEFECT_BASE_LO = 16'h0028;
+  localparam logic [15:0] ADDR_DEFECT_BASE_HI = 16'h002C;
+  localparam logic [15:0] ADDR_DEFECT_SIZE = 16'h0030;
   localparam logic [15:0] ADDR_JOB_KEY = 16'h0040;
   localparam logic [15:0] ADDR_JOB_SUBMIT = 16'h0044;
   localparam logic [15:0] ADDR_CPL_HEAD = 16'h0048;
@@ -68,6 +74,14 @@ package bs_ref_model_pkg;
   } channel_e;
 
   typedef class bs_ref_job;
+
+  // A learner write-back the model expects on the DRAM port.
+  typedef struct {
+    int unsigned   job_serial;
+    dram_addr_t    address;
+    entry_beats_t  beats;
+    bit            error;  // the DRAM answers this address with an error
+  } learn_write_t;
 
   // What the flash controller model was asked and what it sent back.
   class bs_sense_record;
@@ -161,16 +175,27 @@ package bs_ref_model_pkg;
     bit               crc_failed;
     int unsigned      last_iterations;
     bs_sense_record   record;
+    bs_sense_record   records[$];  // every read of the job, oldest first
     step_e            steps_run[$];
     read_mode_e       modes_read[$];
     longint           submit_cycle;
     longint           done_cycle;
+
+    // DEFECT MAP
+    bit               lookup_sent;
+    dram_addr_t       entry_addr;
+    mask_result_e     mask_result;
+    plane_t           mask;
+    bit               masked_decode;  // the last decode used the mask
+    bit               defect_bad;
+    bit               defect_bad_either;  // the job ended before it needed the lookup result
 
     // EXPECTED RESULT
     status_e          status;
     cpl_t             cpl;
     bit               send_data;
     bit               send_erased;
+    learn_result_t    learn_result;
     plane_t           x;
     plane_t           stored;
 
@@ -184,6 +209,15 @@ package bs_ref_model_pkg;
       record = null;
       send_data = 1'b0;
       send_erased = 1'b0;
+      lookup_sent = 1'b0;
+      mask_result = RESULT_NONE;
+      masked_decode = 1'b0;
+      defect_bad = 1'b0;
+      defect_bad_either = 1'b0;
+    endfunction
+
+    function bit needs_entry();
+      return last_step == STEP_MASK || learn;
     endfunction
 
     function string describe();
@@ -258,9 +292,28 @@ package bs_ref_model_pkg;
     int unsigned    job_serial;
     int unsigned    resets;
 
+    // LEARNER
+    bit             dram_write_errors[dram_addr_t];  // addresses whose writes fail
+    learn_write_t   learn_writes[$];  // predicted, not yet seen on the port
+    learn_write_t   learn_writes_cut[$];  // predicted before the last reset
+    int unsigned    learn_runs;
+
     // STATISTICS
     longint unsigned stat[NUM_STATS];
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
+    bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
+    longint unsigned defect_lookups;  // scheduler lookups, exact
+    longint unsigned defect_prefetches;  // prefetches sent, some may be dropped
+    longint unsigned learner_lookups;
+
+    // DEFECT TABLE
+    logic [31:0]    learn_cfg;
+    logic [31:0]    defect_base_lo;
+    logic [31:0]    defect_base_hi;
+    logic [31:0]    defect_size;
+    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    bit             dram_read_error[dram_addr_t];
+    bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
 
     function new();
@@ -268,6 +321,7 @@ package bs_ref_model_pkg;
       verbose = 1'b0;
       job_serial = 0;
       resets = 0;
+      learn_runs = 0;
       tid_drops_total = 0;
       matrix_committed = 1'b0;
       foreach (matrix_image[e]) matrix_image[e] = '0;
@@ -295,6 +349,17 @@ package bs_ref_model_pkg;
       foreach (slot_free_known[s]) slot_free_known[s] = 1'b1;
       foreach (stat[n]) stat[n] = 0;
       sense_error = 1'b0;
+      defect_error = 1'b0;
+      learn_writes_cut = learn_writes;
+      learn_writes.delete();
+      defect_lookups = 0;
+      defect_prefetches = 0;
+      learner_lookups = 0;
+      learn_cfg = RESET_LEARN_CFG;
+      defect_base_lo = '0;
+      defect_base_hi = '0;
+      defect_size = 32'(RESET_DEFECT_SIZE);
+      expected_reads.delete();
       dec_cfg = RESET_DEC_CFG;
       iter_limits = RESET_ITER_LIMITS;
       erased_threshold = RESET_ERASED_THRESHOLD;
@@ -363,8 +428,29 @@ package bs_ref_model_pkg;
         ADDR_JOB_SUBMIT:       submit(data, cycle);
         ADDR_CPL_POP:          observe_pop();
         ADDR_MATRIX_COMMIT:    commit_matrix();
-        ADDR_STAT_CLEAR:       foreach (stat[n]) stat[n] = 0;
-        ADDR_IRQ_STATUS:       if (strb[0] && data[2]) sense_error = 1'b0;
+        ADDR_LEARN_CFG:        learn_cfg = merge(learn_cfg, data, strb) & 32'h000F_0F0F;
+        ADDR_DEFECT_BASE_LO: begin
+          defect_base_lo = merge(defect_base_lo, data, strb) & 32'hFFFF_FE00;
+          expected_reads.delete();
+        end
+        ADDR_DEFECT_BASE_HI: begin
+          defect_base_hi = merge(defect_base_hi, data, strb) & 32'h0000_00FF;
+          expected_reads.delete();
+        end
+        ADDR_DEFECT_SIZE: begin
+          defect_size = merge(defect_size, data, strb) & 32'h0000_001F;
+          expected_reads.delete();
+        end
+        ADDR_STAT_CLEAR: begin
+          foreach (stat[n]) stat[n] = 0;
+          defect_lookups = 0;
+          defect_prefetches = 0;
+          learner_lookups = 0;
+        end
+        ADDR_IRQ_STATUS: begin
+          if (strb[0] && data[2]) sense_error = 1'b0;
+          if (strb[0] && data[3]) defect_error = 1'b0;
+        end
         default:               ;
       endcase
     endfunction
@@ -388,6 +474,8 @@ package bs_ref_model_pkg;
       job.key          = key_t'(job_key[KEY_W-1:0]);
       job.step         = job.first_step;
       job.submit_cycle = cycle;
+      job.entry_addr   = key_entry_address(job.key);
+      if (job.needs_entry()) expected_reads[job.entry_addr] = 1'b1;
       if (job.first_step > job.last_step)
         error($sformatf("%s accepted with first step after last", job.describe()));
       if (!matrix_committed) error($sformatf("%s accepted without a valid matrix", job.describe()));
@@ -452,6 +540,7 @@ package bs_ref_model_pkg;
         job.slot = slot;
         job.state = JOB_WAIT_REQUEST;
         slot_job[slot] = job;
+        if (job.needs_entry()) defect_prefetches++;
         // The job was taken shortly before its request appeared, when the channel was idle.
         for (int s = 0; s < slot; s++) begin
           if (slot_job[s] == null && slot_free_known[s] && rec.channel_idle &&
@@ -476,7 +565,9 @@ package bs_ref_model_pkg;
               "sense request mode %0d for %s in step %0d", rec.mode, job.describe(), job.step));
       job.state = JOB_WAIT_READ;
       job.record = rec;
+      job.records.push_back(rec);
       job.reads++;
+      if (rec.mode == READ_SOFT3 && job.last_step == STEP_MASK) defect_lookup(job);
       job.modes_read.push_back(rec.mode);
       rec.job = job;
       note($sformatf("request tid 0x%02h mode %0d for %s", rec.tid, rec.mode, job.describe()));
@@ -534,14 +625,18 @@ package bs_ref_model_pkg;
     function void decode(bs_ref_job job, bs_sense_record rec);
       plane_t no_mask;
       int unsigned limit = iter_limit(job.step);
+      bit use_mask = job.step == STEP_MASK && job.mask_result == RESULT_BUILT;
       foreach (no_mask[c]) no_mask[c] = '0;
+      if (job.step == STEP_MASK) take_mask_result(job);
       dec.set_offset(offset());
       dec.set_early_term(early_term());
       dec.set_tables(tables());
-      dec.decode_planes(rec.h, rec.s1, rec.s2, no_mask, rec.mode, rec.page_type, 1'b0, limit);
+      dec.decode_planes(rec.h, rec.s1, rec.s2, use_mask ? job.mask : no_mask, rec.mode,
+                        rec.page_type, use_mask, limit);
       job.decodes++;
       job.steps_run.push_back(job.step);
       job.last_iterations = dec.iterations;
+      job.masked_decode = use_mask;
       stat[STAT_DECODES]++;
       stat[STAT_ITERATIONS] += dec.iterations;
       predict_stalls(job, limit);
@@ -554,7 +649,7 @@ package bs_ref_model_pkg;
            ));
       if (!dec.success) begin
         stat[STAT_DECODE_FAILS]++;
-        escalate(job);
+        escalate(job, rec);
         return;
       end
       if (!dec.syndrome_zero(dec.x))
@@ -562,7 +657,7 @@ package bs_ref_model_pkg;
       if (!crc32_ok(dec.x)) begin
         stat[STAT_CRC_FAILS]++;
         job.crc_failed = 1'b1;
-        escalate(job);
+        escalate(job, rec);
         return;
       end
       job.x = dec.x;
@@ -571,10 +666,17 @@ package bs_ref_model_pkg;
       finish(job, STATUS_OK);
     endfunction
 
-    // Without a defect entry the mask step after a failed 3-bit decode has nothing new to try.
-    function void escalate(bs_ref_job job);
-      if (job.step == job.last_step || job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
-        job.step = job.last_step;
+    // Without a mask the step after a failed 3-bit decode has nothing new to try, so it is
+    // skipped and the job ends in step 3 with the 3-bit iteration count.
+    function void escalate(bs_ref_job job, bs_sense_record rec);
+      if (job.step == STEP_SOFT3 && job.last_step == STEP_MASK) begin
+        job.step = STEP_MASK;
+        take_mask_result(job);
+        if (job.mask_result == RESULT_BUILT) decode(job, rec);
+        else finish(job, STATUS_UNCORRECTABLE);
+        return;
+      end
+      if (job.step == job.last_step) begin
         finish(job, STATUS_UNCORRECTABLE);
         return;
       end
@@ -590,8 +692,106 @@ package bs_ref_model_pkg;
       job.cpl.step           = job.step;
       job.cpl.iterations     = ITER_W'(job.last_iterations);
       job.cpl.flags.crc_failed = job.crc_failed;
+      job.cpl.flags.mask_applied = job.masked_decode;
+      job.cpl.flags.defect_bad = job.defect_bad;
+      job.defect_bad_either = job.lookup_sent && !job.defect_bad &&
+          job.mask_result == RESULT_BAD;
       job.state              = JOB_FINAL;
       note($sformatf("%s ends %s in step %0d", job.describe(), status.name(), job.step));
+    endfunction
+
+    // DEFECT MAP
+    function logic [3:0] promote_level();
+      return learn_cfg[11:8];
+    endfunction
+
+    function dram_addr_t defect_base();
+      return {defect_base_hi[7:0], defect_base_lo[31:9], 9'h000};
+    endfunction
+
+    function dram_addr_t key_entry_address(key_t key);
+      return entry_address(defect_base(), defect_size[4:0], key);
+    endfunction
+
+    function void image_entry(dram_addr_t addr, output entry_beats_t beats);
+      if (dram_image.exists(addr)) beats = dram_image[addr];
+      else foreach (beats[b]) beats[b] = '0;
+    endfunction
+
+    // Entries the test writes into DRAM before the cache can hold them.
+    function void preload_entry(dram_addr_t addr, entry_beats_t beats);
+      dram_image[addr] = beats;
+    endfunction
+
+    function void set_read_error(dram_addr_t addr);
+      dram_read_error[addr] = 1'b1;
+    endfunction
+
+    // A learner write-back as the DRAM port completed it. An error response leaves DRAM as it was.
+    function void apply_learner_commit(dram_addr_t addr, entry_beats_t beats, bit okay);
+      if (okay) dram_image[addr] = beats;
+      else defect_error = 1'b1;
+    endfunction
+
+    function void count_learner_lookup();
+      learner_lookups++;
+    endfunction
+
+    // The lookup is decided on the table as it stands when the 3-bit request is issued.
+    function void defect_lookup(bs_ref_job job);
+      entry_beats_t beats;
+      int unsigned  positions[$];
+      job.lookup_sent = 1'b1;
+      job.entry_addr = key_entry_address(job.key);
+      defect_lookups++;
+      image_entry(job.entry_addr, beats);
+      job.mask_result = mask_result(beats, dram_read_error.exists(job.entry_addr), job.key,
+                                    promote_level());
+      promoted_positions(beats, promote_level(), positions);
+      m_plane(positions, job.mask);
+      note($sformatf("%s lookup at 0x%010h gives %s with %0d positions", job.describe(),
+                     job.entry_addr, job.mask_result.name(), positions.size()));
+    endfunction
+
+    // The job waits for the result here, so the defect-bad flag is exact.
+    function void take_mask_result(bs_ref_job job);
+      if (!job.lookup_sent) error($sformatf("%s reached the mask step without a lookup",
+                                            job.describe()));
+      job.defect_bad = job.mask_result == RESULT_BAD;
+    endfunction
+
+    // A result that arrives after the job has ended may or may not reach its completion.
+    function bit cpl_matches(bs_ref_job job, logic [31:0] value);
+      cpl_t mask = '1;
+      if (job.defect_bad_either) mask.flags.defect_bad = 1'b0;
+      return (value & mask) == (job.cpl & mask);
+    endfunction
+
+    // Every AXI read the block issues, in handshake order.
+    function void observe_dram_read(dram_addr_t addr, int unsigned id);
+      stat[STAT_DEFECT_MISSES]++;
+      if (!expected_reads.exists(addr))
+        error($sformatf("DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
+                        addr, id));
+    endfunction
+
+    function void observe_fill(dram_addr_t addr, entry_beats_t beats, bit response_error);
+      if (fill_bad(beats, response_error)) begin
+        stat[STAT_DEFECT_BAD]++;
+        defect_error = 1'b1;
+      end
+    endfunction
+
+    // Hits and misses depend on cache timing. Their sum lies between the lookups and the
+    // lookups with every prefetch.
+    function string check_defect_counts(longint unsigned hits, longint unsigned misses);
+      longint unsigned low = defect_lookups + learner_lookups;
+      longint unsigned high = low + defect_prefetches;
+      if (hits + misses < low || hits + misses > high)
+        return $sformatf(
+            "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
+            hits, misses, low, high, defect_lookups, learner_lookups, defect_prefetches);
+      return "";
     endfunction
 
     // OUTPUT PACKET
@@ -606,7 +806,7 @@ package bs_ref_model_pkg;
       foreach (jobs[i]) begin
         if (jobs[i].state == JOB_FINAL && jobs[i].tag == packet.tid) begin
           if (job == null) job = jobs[i];
-          if (count > 0 && packet.data[count-1][31:0] == jobs[i].cpl &&
+          if (count > 0 && cpl_matches(jobs[i], packet.data[count-1][31:0]) &&
               packet.data[count-1][61:32] == jobs[i].key) begin
             job = jobs[i];
             break;
@@ -648,6 +848,7 @@ package bs_ref_model_pkg;
 
       // status beat
       status_beat = packet.data[count-1];
+      if (cpl_matches(job, status_beat[31:0])) job.cpl = status_beat[31:0];
       if (status_beat[31:0] != job.cpl)
         error($sformatf(
               "%s status beat entry 0x%08h, expected 0x%08h",
@@ -694,9 +895,118 @@ package bs_ref_model_pkg;
         slot_free_cycle[job.slot] = packet.end_cycle;
         slot_free_known[job.slot] = cpl_expected.size() < CPL_QUEUE_DEPTH;
       end
+      if (job.status == STATUS_OK && job.learn && job.reads >= 2) begin
+        run_learner(job);
+        if (job.slot >= 0) slot_free_known[job.slot] = 1'b0;
+      end
       cpl_expected.push_back(job.cpl);
       stat[STAT_JOBS_DONE]++;
       note($sformatf("%s output checked", job.describe()));
+    endfunction
+
+    // LEARNER
+    // The entry at an address as the learner will find it, after the writes still in flight.
+    function entry_beats_t entry_as_learned(dram_addr_t address);
+      entry_beats_t beats;
+      for (int i = learn_writes.size() - 1; i >= 0; i--) begin
+        if (learn_writes[i].address == address && !learn_writes[i].error)
+          return learn_writes[i].beats;
+      end
+      if (dram_image.exists(address)) return dram_image[address];
+      foreach (beats[b]) beats[b] = '0;
+      return beats;
+    endfunction
+
+    // Runs after the output packet of a job that completed OK with learning on and two or more
+    // reads. Runs are served in the order the packets ended, so each sees the one before.
+    function void run_learner(bs_ref_job job);
+      learn_job_t     input_job;
+      learn_result_t  result;
+      entry_beats_t   old_beats;
+      lookup_e        outcome;
+      learn_write_t   write;
+      dram_addr_t     address = key_entry_address(job.key);
+
+      input_job.key = job.key;
+      input_job.page_type = job.page_type;
+      input_job.mode = job.record.mode;
+      input_job.table_word = llr_table[job.page_type][job.record.mode];
+      input_job.h = job.record.h;
+      input_job.s1 = job.record.s1;
+      input_job.s2 = job.record.s2;
+      input_job.x = job.x;
+      foreach (input_job.d[c]) input_job.d[c] = '0;
+      for (int r = 1; r < job.records.size(); r++)
+        foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
+
+      old_beats = entry_as_learned(address);
+      outcome = lookup(old_beats, dram_read_error.exists(address), job.key);
+      result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
+      learn_runs++;
+      count_learner_lookup();
+      if (outcome == LOOKUP_BAD) job.cpl.flags.defect_bad = 1'b1;
+      note($sformatf("%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
+                     job.describe(), result.write ? "write" : "abandon", result.evidence_count,
+                     result.hits, result.flips, result.dropped_age, result.added,
+                     result.dropped_overflow));
+      job.learn_result = result;
+      if (!result.write) return;
+
+      write.job_serial = job.serial;
+      write.address = address;
+      write.beats = result.beats;
+      write.error = dram_write_errors.exists(address);
+      learn_writes.push_back(write);
+      if (write.error) begin
+        stat[STAT_LEARN_ERRORS]++;
+        defect_error = 1'b1;
+      end else begin
+        stat[STAT_LEARN_COMMITS]++;
+        job.cpl.flags.learned = 1'b1;
+      end
+    endfunction
+
+    // A write burst the DRAM slave completed, checked field by field against the prediction.
+    function void observe_entry_write(dram_addr_t address, entry_beats_t beats, bit failed);
+      learn_write_t  write;
+      defect_entry_t seen;
+      defect_entry_t wanted;
+      string         where;
+      // A burst that closed in the cycle reset came belongs to a run from before the reset.
+      if (learn_writes.size() == 0 && learn_writes_cut.size() > 0)
+        learn_writes.push_back(learn_writes_cut.pop_front());
+      if (learn_writes.size() == 0) begin
+        error($sformatf("entry write to 0x%010h that no learner run predicts", address));
+        return;
+      end
+      write = learn_writes.pop_front();
+      where = $sformatf("learner write of job %0d", write.job_serial);
+      if (address != write.address)
+        error($sformatf("%s to 0x%010h, expected 0x%010h", where, address, write.address));
+      if (failed != write.error)
+        error($sformatf("%s answered %s, the slave was set to %s", where, failed ? "error" : "OKAY",
+                        write.error ? "error" : "OKAY"));
+      seen = decode_entry(beats);
+      wanted = decode_entry(write.beats);
+      if (beats[0] != write.beats[0])
+        error($sformatf("%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
+                        where, learn_describe(seen), beats[0][127:112], beats[0],
+                        learn_describe(wanted), write.beats[0][127:112], write.beats[0]));
+      for (int s = 0; s < int'(ENTRY_SLOTS); s++) begin
+        if (seen.slots[s] != wanted.slots[s]) begin
+          error($sformatf("%s slot %0d is %s, expected %s", where, s,
+                          learn_slot_text(seen.slots[s]), learn_slot_text(wanted.slots[s])));
+          break;
+        end
+      end
+      for (int b = 1; b < int'(ENTRY_BEATS); b++) begin
+        if (beats[b] != write.beats[b]) begin
+          error($sformatf("%s beat %0d is 0x%032h, expected 0x%032h", where, b, beats[b],
+                          write.beats[b]));
+          break;
+        end
+      end
+      apply_learner_commit(address, write.beats, !failed);
     endfunction
 
     // COMPLETION QUEUE

@@ -56,6 +56,8 @@ module bs_tb_order_monitor
   int unsigned     dispatches = 0;
   int unsigned     drains = 0;
   int unsigned     ties = 0;  // slots that asked in the same cycle as another
+  int unsigned     dispatches_contested = 0;  // served with another slot waiting
+  int unsigned     drains_contested = 0;
 
   request_t        ready_q[$];
   request_t        drain_q[$];
@@ -206,6 +208,7 @@ module bs_tb_order_monitor
     int       found = -1;
     bs_ref_job job = job_of(slot);
     dispatches++;
+    if (ready_q.size() > 1) dispatches_contested++;
     foreach (ready_q[i]) begin
       if (ready_q[i].cycle != ready_q[0].cycle) break;
       if (ready_q[i].slot == slot) begin
@@ -236,6 +239,7 @@ module bs_tb_order_monitor
 
   function automatic void check_drain(int unsigned slot, drain_op_e op);
     drains++;
+    if (drain_q.size() > 1) drains_contested++;
     if (drain_q.size() == 0) begin
       error($sformatf("formatter serves slot %0d (%s) with no slot waiting", slot, op.name()));
       return;

@@ -3,7 +3,9 @@
 module tb_top;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_ref_defect_pkg::*;
   import bs_ref_model_pkg::*;
+  import bs_ref_learner_pkg::*;
 
   localparam int unsigned AXI_ID_W = 3;
   localparam int unsigned AXI_ADDR_W = 40;
@@ -245,8 +247,7 @@ module tb_top;
   );
 
   // ORDER OF DISPATCH AND DRAIN
-  // The scheduler's links are watched inside the block. Until the defect-map cache is built the
-  // block answers every lookup itself, so the lookup inputs are tied off.
+  // The scheduler's links are watched inside the block.
   bs_tb_order_monitor order (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -269,14 +270,14 @@ module tb_top;
       .drain_done_valid  (dut.drain_link.done_valid),
       .drain_done_slot   (dut.drain_link.done_slot),
       .drain_done_crc_ok (dut.drain_link.done_crc_ok),
-      .defect_present    (1'b0),
-      .lookup_valid      (1'b0),
-      .lookup_ready      (1'b0),
-      .lookup_prefetch   (1'b0),
-      .lookup_tid        ('0),
-      .result_valid      (1'b0),
-      .result_tid        ('0),
-      .result_outcome    (2'd0)
+      .defect_present    (1'b1),
+      .lookup_valid      (dut.defect_link.lookup_valid),
+      .lookup_ready      (dut.defect_link.lookup_ready),
+      .lookup_prefetch   (dut.defect_link.lookup_prefetch),
+      .lookup_tid        (dut.defect_link.lookup_tid),
+      .result_valid      (dut.defect_link.result_valid),
+      .result_tid        (dut.defect_link.result_tid),
+      .result_outcome    (dut.defect_link.result_outcome)
   );
 
   // HARNESS STATE
@@ -325,6 +326,41 @@ module tb_top;
         flash.timeout_cycles = model.timeout_cycles();
       end
       if (!pwrite && pslverr === 1'b0 && paddr == ADDR_CPL_HEAD) model.observe_head(prdata);
+    end
+  end
+
+  // DRAM READ SCOREBOARD
+  // Every read address is checked against the entries of the jobs, and every burst is judged
+  // on the data and responses it carried, which fixes DEFECT_BAD and DEFECT_MISSES.
+  entry_beats_t dram_fill_data[8];
+  int unsigned  dram_fill_beats[8];
+  bit           dram_fill_error[8];
+  dram_addr_t   dram_fill_addr[8];
+  bit           dram_fill_open[8];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      foreach (dram_fill_open[i]) dram_fill_open[i] = 1'b0;
+    end else if (model != null) begin
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && dram_fill_open[m_axi_rid]) begin
+        if (dram_fill_beats[m_axi_rid] < ENTRY_BEATS)
+          dram_fill_data[m_axi_rid][dram_fill_beats[m_axi_rid]] = m_axi_rdata;
+        if (m_axi_rresp != 2'b00) dram_fill_error[m_axi_rid] = 1'b1;
+        dram_fill_beats[m_axi_rid]++;
+        if (m_axi_rlast === 1'b1) begin
+          if (dram_fill_beats[m_axi_rid] == ENTRY_BEATS)
+            model.observe_fill(dram_fill_addr[m_axi_rid], dram_fill_data[m_axi_rid],
+                               dram_fill_error[m_axi_rid]);
+          dram_fill_open[m_axi_rid] = 1'b0;
+        end
+      end
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        model.observe_dram_read(m_axi_araddr, m_axi_arid);
+        dram_fill_addr[m_axi_arid] = m_axi_araddr;
+        dram_fill_beats[m_axi_arid] = 0;
+        dram_fill_error[m_axi_arid] = 1'b0;
+        dram_fill_open[m_axi_arid] = 1'b1;
+      end
     end
   end
 
@@ -536,26 +572,36 @@ module tb_top;
     logic [31:0] value;
     logic [31:0] status;
     stat_e       name;
+    logic [31:0] hits;
+    string       defect_text;
     for (int n = 0; n < NUM_STATS; n++) begin
       reg_read_ok(ADDR_STAT + 16'(4 * n), value);
       name = stat_e'(n);
+      if (n == STAT_DEFECT_HITS) hits = value;
       if (n == STAT_STALL_CYCLES) check_stall_cycles(value, 1'b1);
-      else if (value != 32'(model.stat[n]))
+      else if (n != STAT_DEFECT_HITS && value != 32'(model.stat[n]))
         tb_error($sformatf(
                  "STAT %0d (%s) is %0d, expected %0d", n, name.name(), value, model.stat[n]));
     end
+    defect_text = model.check_defect_counts(hits, model.stat[STAT_DEFECT_MISSES]);
+    if (defect_text != "") tb_error(defect_text);
     reg_read_ok(ADDR_STATUS, status);
     if (status[20:16] != model.cpl_expected.size())
       tb_error($sformatf("CPL_LEVEL is %0d, expected %0d", status[20:16], model.cpl_expected.size()
                ));
     reg_read_ok(ADDR_IRQ_STATUS, value);
-    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error || value[3])
+    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error ||
+        value[3] != model.defect_error)
       tb_error($sformatf(
-               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d",
+               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d DEFECT_ERROR %0d",
                value,
                model.cpl_expected.size() != 0,
-               model.sense_error
+               model.sense_error,
+               model.defect_error
                ));
+    if (model.learn_writes.size() != 0)
+      tb_error($sformatf("%0d predicted learner write-backs never reached DRAM, the first of job %0d",
+                         model.learn_writes.size(), model.learn_writes[0].job_serial));
   endtask
 
   // STATISTICS WHILE JOBS RUN
@@ -651,6 +697,8 @@ module tb_top;
           low = 0;
         end
         STAT_JOBS_DONE: low = (low > NUM_SLOTS) ? low - NUM_SLOTS : 0;  // held by a full queue
+        // a prefetch counts as a hit or a miss by how far its fill has come
+        STAT_DEFECT_HITS, STAT_DEFECT_MISSES: continue;
         default: ;
       endcase
       if (value[n] < low || value[n] > high)
@@ -675,8 +723,9 @@ module tb_top;
   // the test ends in reset.
   function automatic void check_order_end();
     string waiting = order.waiting();
-    $display("order: %0d dispatches, %0d formatter commands, %0d same-cycle requests",
-             order.dispatches, order.drains, order.ties);
+    $display("order: %0d dispatches (%0d with another slot ready), %0d formatter commands (%0d with another slot waiting), %0d same-cycle requests",
+             order.dispatches, order.dispatches_contested, order.drains, order.drains_contested,
+             order.ties);
     $display("statistics: %0d reads with jobs in flight, %0d stall cycles over %0d frames alone",
              running_stat_checks, order.stall_exact, order.frames_alone);
     if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});
@@ -743,6 +792,8 @@ module tb_top;
       end
     end
   end
+  `include "tests_defect.svh"
+  `include "tests_learn.svh"
 
   // TEST DISPATCH
   initial begin
