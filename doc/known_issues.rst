@@ -25,7 +25,7 @@ Failing tests
 Verification weaknesses
 -----------------------
 
-- The order monitor has not yet seen a defect lookup or the learner, because the block has no cache. Its lookup inputs are tied off until the top carries the defect and learner links, and the mask cases (a result that makes a slot ready after a failed 3-bit decode, a mask-start read waiting for its result) are written but not exercised.
+- The decoder takes a second frame while one runs, so with three slots a ready slot rarely waits behind another, and the decoder half of the order monitor is seldom contested. The formatter half is contested in the stress tests. The monitor does not check the learner's order.
 - ``STALL_CYCLES`` is exact only for frames that start with the decoder idle. Back-to-back frames, whose stalls depend on the frame switch, give only a lower bound. On the team's matrix such frames do stall at the switch.
 - Statistic saturation is tested by preloading the counters inside the register block, because reaching 2^32-1 by events would take hours. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
 
