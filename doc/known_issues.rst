@@ -25,7 +25,7 @@ Failing tests
 Verification weaknesses
 -----------------------
 
-- The decoder takes a second frame while one runs, so with three slots a ready slot rarely waits behind another, and the decoder half of the order monitor is seldom contested. The formatter half is contested in the stress tests. The monitor does not check the learner's order.
+- The decoder takes a second frame while one runs, so with three slots a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one. The formatter half is contested in ``flow_order_contested``, and hardly at all in the random tests. No test makes two slots ask the formatter in the same cycle, so the lowest-slot rule is unchecked. The monitor does not check the learner's order.
 - ``STALL_CYCLES`` is exact only for frames that start with the decoder idle. Back-to-back frames, whose stalls depend on the frame switch, give only a lower bound. On the team's matrix such frames do stall at the switch.
 - Statistic saturation is tested by preloading the counters inside the register block, because reaching 2^32-1 by events would take hours. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
 

@@ -108,6 +108,8 @@ Top-level tests
      - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
    * - ``flow_stats_saturate``
      - every statistic preloaded three counts under 2^32-1, then more events than that, and ``STAT_CLEAR`` of saturated counters
+   * - ``flow_order_contested``
+     - the output sink holds its first beat while every slot finishes, so that slots queue for the formatter, with status-only jobs mixed in
    * - ``regs_meet_take_submit``
      - ``JOB_SUBMIT`` swept across the first take after the flush, with 15 and 16 jobs queued
    * - ``regs_meet_push_pop``

@@ -195,6 +195,38 @@ task automatic test_flow_hazard_top();
   load_matrix(matrix_path);
 endtask
 
+// CONTESTED ORDER
+// The output sink holds its first beat while every slot finishes its decode, so that slots queue
+// for the formatter and the order monitor has a choice to judge.
+task automatic test_flow_order_contested();
+  logic [29:0] key;
+  logic [7:0]  tag;
+  int unsigned contested_before;
+  flow_setup();
+  flow_randomize_traffic();
+  sink.ready_pct = 100;
+  contested_before = order.drains_contested;
+  for (int round = 0; round < 6; round++) begin
+    sink.hold = 1'b1;
+    for (int n = 0; n < 3; n++) begin
+      if (round % 2 == 1 && n == 1) begin
+        key = flow_new_key();
+        flash.set_page(key, n, RBER_HARD);
+        flash.add_fault(key, FAULT_TRUNCATE, $urandom_range(200, 10));
+        flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+      end else begin
+        flow_job((n == 2) ? RBER_SOFT2 : RBER_HARD, STEP_HARD, STEP_SOFT3, key, tag);
+      end
+    end
+    wait_cycles($urandom_range(40_000, 25_000));
+    sink.hold = 1'b0;
+    wait_idle();
+  end
+  flow_finish();
+  if (order.drains_contested == contested_before)
+    tb_error("no formatter command was served with another slot waiting");
+endtask
+
 // STATISTIC SATURATION
 // Every statistic is preloaded a few counts under its ceiling, then jobs add more events than
 // that. A counter must stop at 2^32-1, and STAT_CLEAR must clear a saturated counter.
@@ -598,6 +630,7 @@ endtask
 `BS_TEST("flow_timeout_edges", test_flow_timeout_edges)
 `BS_TEST("flow_hazard_top", test_flow_hazard_top)
 `BS_TEST("flow_stats_saturate", test_flow_stats_saturate)
+`BS_TEST("flow_order_contested", test_flow_order_contested)
 `BS_TEST("regs_meet_take_submit", regs_test_meet_take_submit)
 `BS_TEST("regs_meet_push_pop", regs_test_meet_push_pop)
 `BS_TEST("regs_meet_stat_clear", regs_test_meet_stat_clear)
