@@ -148,9 +148,9 @@ Each fault below was applied to a copy of the tree and never kept. The check tha
    * - the block's sense timeout one cycle longer than the value the model holds
      - ``flow_timeout_edges``
      - a mid-packet gap of exactly ``SENSE_TIMEOUT`` cycles delivered instead of timed out (model and status beat mismatch, statistics with jobs in flight)
-   * - the order monitor expecting the newest waiting slot first
-     - ``flow_stress``
-     - the formatter order check (the decoder order check did not fire, see the known issues)
+   * - the order monitor expecting the newest waiting slot first, as if the scheduler served the oldest out of turn
+     - ``flow_stress``, ``flow_order_contested``
+     - the formatter order check, once in ``flow_stress`` and in every round of ``flow_order_contested`` (the decoder order check did not fire, see the known issues)
    * - one spurious count added to ``STALL_CYCLES`` in the third frame
      - ``flow_hazard_top``
      - the exact ``STALL_CYCLES`` comparison at the next idle check
