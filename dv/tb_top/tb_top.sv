@@ -3,7 +3,9 @@
 module tb_top;
   import bs_pkg::*;
   import bs_dec_model_pkg::*;
+  import bs_ref_defect_pkg::*;
   import bs_ref_model_pkg::*;
+  import bs_ref_learner_pkg::*;
 
   localparam int unsigned AXI_ID_W = 3;
   localparam int unsigned AXI_ADDR_W = 40;
@@ -244,6 +246,40 @@ module tb_top;
       .m_axi_rlast  (m_axi_rlast)
   );
 
+  // ORDER OF DISPATCH AND DRAIN
+  // The scheduler's links are watched inside the block.
+  bs_tb_order_monitor order (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rx_done_valid     (dut.rx_link.done_valid),
+      .rx_done_slot      (dut.rx_link.done_slot),
+      .rx_done_status    (dut.rx_link.done_status),
+      .rx_done_erased    (dut.rx_link.done_erased),
+      .dec_start_valid   (dut.dec_link.start_valid),
+      .dec_start_ready   (dut.dec_link.start_ready),
+      .dec_start_slot    (dut.dec_link.start_slot),
+      .dec_start_mode    (dut.dec_link.start_mode),
+      .dec_start_use_mask(dut.dec_link.start_use_mask),
+      .dec_done_valid    (dut.dec_link.done_valid),
+      .dec_done_slot     (dut.dec_link.done_slot),
+      .dec_done_success  (dut.dec_link.done_success),
+      .drain_cmd_valid   (dut.drain_link.cmd_valid),
+      .drain_cmd_ready   (dut.drain_link.cmd_ready),
+      .drain_cmd_op      (dut.drain_link.cmd_op),
+      .drain_cmd_slot    (dut.drain_link.cmd_slot),
+      .drain_done_valid  (dut.drain_link.done_valid),
+      .drain_done_slot   (dut.drain_link.done_slot),
+      .drain_done_crc_ok (dut.drain_link.done_crc_ok),
+      .defect_present    (1'b1),
+      .lookup_valid      (dut.defect_link.lookup_valid),
+      .lookup_ready      (dut.defect_link.lookup_ready),
+      .lookup_prefetch   (dut.defect_link.lookup_prefetch),
+      .lookup_tid        (dut.defect_link.lookup_tid),
+      .result_valid      (dut.defect_link.result_valid),
+      .result_tid        (dut.defect_link.result_tid),
+      .result_outcome    (dut.defect_link.result_outcome)
+  );
+
   // HARNESS STATE
   bs_ref_model model;
   int          tb_errors = 0;
@@ -273,6 +309,7 @@ module tb_top;
     while (flash.errors_q.size() > 0) tb_error(flash.errors_q.pop_front());
     while (sink.errors_q.size() > 0) tb_error(sink.errors_q.pop_front());
     while (dram.errors_q.size() > 0) tb_error(dram.errors_q.pop_front());
+    while (order.errors_q.size() > 0) tb_error(order.errors_q.pop_front());
   endfunction
 
   always @(posedge clk) begin
@@ -289,6 +326,41 @@ module tb_top;
         flash.timeout_cycles = model.timeout_cycles();
       end
       if (!pwrite && pslverr === 1'b0 && paddr == ADDR_CPL_HEAD) model.observe_head(prdata);
+    end
+  end
+
+  // DRAM READ SCOREBOARD
+  // Every read address is checked against the entries of the jobs, and every burst is judged
+  // on the data and responses it carried, which fixes DEFECT_BAD and DEFECT_MISSES.
+  entry_beats_t dram_fill_data[8];
+  int unsigned  dram_fill_beats[8];
+  bit           dram_fill_error[8];
+  dram_addr_t   dram_fill_addr[8];
+  bit           dram_fill_open[8];
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      foreach (dram_fill_open[i]) dram_fill_open[i] = 1'b0;
+    end else if (model != null) begin
+      if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1 && dram_fill_open[m_axi_rid]) begin
+        if (dram_fill_beats[m_axi_rid] < ENTRY_BEATS)
+          dram_fill_data[m_axi_rid][dram_fill_beats[m_axi_rid]] = m_axi_rdata;
+        if (m_axi_rresp != 2'b00) dram_fill_error[m_axi_rid] = 1'b1;
+        dram_fill_beats[m_axi_rid]++;
+        if (m_axi_rlast === 1'b1) begin
+          if (dram_fill_beats[m_axi_rid] == ENTRY_BEATS)
+            model.observe_fill(dram_fill_addr[m_axi_rid], dram_fill_data[m_axi_rid],
+                               dram_fill_error[m_axi_rid]);
+          dram_fill_open[m_axi_rid] = 1'b0;
+        end
+      end
+      if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+        model.observe_dram_read(m_axi_araddr, m_axi_arid);
+        dram_fill_addr[m_axi_arid] = m_axi_araddr;
+        dram_fill_beats[m_axi_arid] = 0;
+        dram_fill_error[m_axi_arid] = 1'b0;
+        dram_fill_open[m_axi_arid] = 1'b1;
+      end
     end
   end
 
@@ -500,25 +572,140 @@ module tb_top;
     logic [31:0] value;
     logic [31:0] status;
     stat_e       name;
+    logic [31:0] hits;
+    string       defect_text;
     for (int n = 0; n < NUM_STATS; n++) begin
       reg_read_ok(ADDR_STAT + 16'(4 * n), value);
       name = stat_e'(n);
-      if (n != STAT_STALL_CYCLES && value != 32'(model.stat[n]))
+      if (n == STAT_DEFECT_HITS) hits = value;
+      if (n == STAT_STALL_CYCLES) check_stall_cycles(value, 1'b1);
+      else if (n != STAT_DEFECT_HITS && value != 32'(model.stat[n]))
         tb_error($sformatf(
                  "STAT %0d (%s) is %0d, expected %0d", n, name.name(), value, model.stat[n]));
     end
+    defect_text = model.check_defect_counts(hits, model.stat[STAT_DEFECT_MISSES]);
+    if (defect_text != "") tb_error(defect_text);
     reg_read_ok(ADDR_STATUS, status);
     if (status[20:16] != model.cpl_expected.size())
       tb_error($sformatf("CPL_LEVEL is %0d, expected %0d", status[20:16], model.cpl_expected.size()
                ));
     reg_read_ok(ADDR_IRQ_STATUS, value);
-    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error || value[3])
+    if (value[0] != (model.cpl_expected.size() != 0) || value[2] != model.sense_error ||
+        value[3] != model.defect_error)
       tb_error($sformatf(
-               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d",
+               "IRQ_STATUS is 0x%08h, expected CPL_PENDING %0d SENSE_ERROR %0d DEFECT_ERROR %0d",
                value,
                model.cpl_expected.size() != 0,
-               model.sense_error
+               model.sense_error,
+               model.defect_error
                ));
+    if (model.learn_writes.size() != 0)
+      tb_error($sformatf("%0d predicted learner write-backs never reached DRAM, the first of job %0d",
+                         model.learn_writes.size(), model.learn_writes[0].job_serial));
+  endtask
+
+  // STATISTICS WHILE JOBS RUN
+  // Exact once idle. While jobs run, each statistic lies between the model's count when every
+  // job then in flight had finished and the model's count now, because the model predicts each
+  // event before the block can count it. A read of the statistics follows every finished job of
+  // the job-flow tests.
+  typedef struct {
+    longint unsigned stat[NUM_STATS];
+    int unsigned     open_serials[$];
+    int unsigned     epoch;
+  } stat_snapshot_t;
+
+  int unsigned     stat_epoch = 0;  // steps at every STAT_CLEAR and reset
+  stat_snapshot_t  stat_snapshots[$];
+  int unsigned     running_stat_checks = 0;
+  bit              running_stats_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      stat_epoch++;
+    end else if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1 && pwrite === 1'b1 &&
+                 pslverr === 1'b0 && paddr == ADDR_STAT_CLEAR) begin
+      stat_epoch++;
+      order.stats_cleared();
+    end
+  end
+
+  // STALL_CYCLES is exact when every frame since the last clear ran alone, else bounded below.
+  function automatic void check_stall_cycles(logic [31:0] value, bit idle);
+    if (order.stall_unknown == 0 && value != 32'(order.stall_exact))
+      tb_error($sformatf("STAT STALL_CYCLES is %0d, expected %0d over %0d frames alone", value,
+                         order.stall_exact, order.frames_alone));
+    else if (value < 32'(order.stall_exact))
+      tb_error($sformatf("STAT STALL_CYCLES is %0d, below %0d of the frames that ran alone", value,
+                         order.stall_exact));
+  endfunction
+
+  function automatic void take_stat_snapshot();
+    stat_snapshot_t snapshot;
+    snapshot.stat  = model.stat;
+    snapshot.epoch = stat_epoch;
+    foreach (model.jobs[i]) begin
+      if (model.jobs[i].state != JOB_DONE && model.jobs[i].state != JOB_LOST)
+        snapshot.open_serials.push_back(model.jobs[i].serial);
+    end
+    stat_snapshots.push_back(snapshot);
+  endfunction
+
+  // The newest snapshot whose open jobs have all finished.
+  function automatic int settled_snapshot();
+    for (int i = stat_snapshots.size() - 1; i >= 0; i--) begin
+      bit settled = 1'b1;
+      if (stat_snapshots[i].epoch != stat_epoch) return -1;
+      foreach (stat_snapshots[i].open_serials[j]) begin
+        if (model.jobs[stat_snapshots[i].open_serials[j]].state != JOB_DONE) settled = 1'b0;
+      end
+      if (settled) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic check_stats_running();
+    logic [31:0]     value[NUM_STATS];
+    int unsigned     epoch = stat_epoch;
+    int              base;
+    longint unsigned low;
+    longint unsigned high;
+    stat_e           name;
+    lock_apb();
+    base = settled_snapshot();
+    take_stat_snapshot();
+    for (int n = 0; n < NUM_STATS; n++) begin
+      logic err;
+      apb.read(ADDR_STAT + 16'(4 * n), value[n], err);
+      if (err !== 1'b0) tb_error($sformatf("STAT %0d read ended with pslverr", n));
+    end
+    apb_lock = 1'b0;
+    if (epoch != stat_epoch || rst_n !== 1'b1) return;
+    running_stat_checks++;
+    for (int n = 0; n < NUM_STATS; n++) begin
+      name = stat_e'(n);
+      high = model.stat[n];
+      low  = (base >= 0) ? stat_snapshots[base].stat[n] : 0;
+      case (n)
+        STAT_STALL_CYCLES: begin
+          check_stall_cycles(value[n], 1'b0);
+          continue;
+        end
+        STAT_TID_DROPS: begin
+          // a dropped packet may be counted at its first beat, the model counts it at its last
+          high += (flash.active != null);
+          low = 0;
+        end
+        STAT_JOBS_DONE: low = (low > NUM_SLOTS) ? low - NUM_SLOTS : 0;  // held by a full queue
+        // a prefetch counts as a hit or a miss by how far its fill has come
+        STAT_DEFECT_HITS, STAT_DEFECT_MISSES: continue;
+        default: ;
+      endcase
+      if (value[n] < low || value[n] > high)
+        tb_error($sformatf("STAT %0d (%s) is %0d with jobs in flight, expected %0d to %0d", n,
+                           name.name(), value[n], low, high));
+    end
+    if (base > 0) stat_snapshots = stat_snapshots[base:$];
   endtask
 
   task automatic require_pool(int unsigned count = 1);
@@ -532,6 +719,18 @@ module tb_top;
     repeat (count) @(posedge clk);
   endtask
 
+  // A slot still waiting for the decoder or the formatter at the end is a lost request, unless
+  // the test ends in reset.
+  function automatic void check_order_end();
+    string waiting = order.waiting();
+    $display("order: %0d dispatches (%0d with another slot ready), %0d formatter commands (%0d with another slot waiting), %0d same-cycle requests",
+             order.dispatches, order.dispatches_contested, order.drains, order.drains_contested,
+             order.ties);
+    $display("statistics: %0d reads with jobs in flight, %0d stall cycles over %0d frames alone",
+             running_stat_checks, order.stall_exact, order.frames_alone);
+    if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});
+  endfunction
+
   // END OF TEST
   task automatic finish_test();
     if (finishing) return;
@@ -540,6 +739,7 @@ module tb_top;
     if (model.outstanding() != 0)
       tb_error($sformatf("%0d jobs never completed:%s", model.outstanding(), model.pending_list()));
     tb_errors += apb.errors;
+    check_order_end();
     $display(
         "%0t test %s seed %0d: %0d jobs, %0d packets, %0d sense requests, %0d timed out (%0d by the guard), %0d packets to drop, %0d errors",
         $time, test_name, seed, model.jobs.size(), sink.packets, flash.requests, flash.late_reads,
@@ -572,6 +772,28 @@ module tb_top;
 
   `include "tests_regs.svh"
   `include "tests_flow.svh"
+  `include "tests_gaps.svh"
+
+  // Statistics after every finished job of the job-flow tests.
+  initial begin
+    int unsigned done_before;
+    int unsigned done_now;
+    done_before = 0;
+    wait (test_started);
+    running_stats_on = test_name.substr(0, 4) == "flow_";
+    forever begin
+      @(posedge clk);
+      if (!running_stats_on || finishing || model == null || rst_n !== 1'b1) continue;
+      done_now = 0;
+      foreach (model.jobs[i]) done_now += (model.jobs[i].state == JOB_DONE);
+      if (done_now > done_before) begin
+        done_before = done_now;
+        check_stats_running();
+      end
+    end
+  end
+  `include "tests_defect.svh"
+  `include "tests_learn.svh"
 
   // TEST DISPATCH
   initial begin
@@ -585,6 +807,7 @@ module tb_top;
     model = new();
     flash.model = model;
     sink.model = model;
+    order.model = model;
     pool_size = flash.load_pool(pool_path);
     if (pool_size < 0) pool_size = 0;
     $display("test %s seed %0d pool %s (%0d words)", test_name, seed, pool_path, pool_size);
