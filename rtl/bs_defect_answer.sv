@@ -114,10 +114,10 @@ module bs_defect_answer
   end
 
   // OUTPUTS
-  assign answer_valid = state_q == ST_BAD || (state_q == ST_HEADER && read_valid);
+  assign answer_valid = rst_n && (state_q == ST_BAD || (state_q == ST_HEADER && read_valid));
   assign answer_outcome = state_q == ST_BAD ? ENTRY_BAD : header_present ? ENTRY_PRESENT :
       ENTRY_ABSENT;
-  assign beat_valid = state_q == ST_BEATS && read_valid;
+  assign beat_valid = rst_n && state_q == ST_BEATS && read_valid;
   assign beat_index = received_q;
   assign beat_data = read_data;
 

@@ -234,13 +234,13 @@ module bs_mask_expander
 
   // Writes stop for good once the lookup is seen stale, and the live test is also applied in the
   // write cycle itself so that a slot freed this cycle is never written.
-  assign mask_en = write_q && live && !stale_q;
+  assign mask_en = rst_n && write_q && live && !stale_q;
   assign mask_slot = tid_q.slot;
   assign mask_addr = write_column_q;
   assign mask_word = out_word_q;
 
   // RESULT
-  assign result_valid = state_q == ST_REPORT;
+  assign result_valid = rst_n && state_q == ST_REPORT;
   assign result_tid = tid_q;
   assign result_outcome = outcome_q;
 

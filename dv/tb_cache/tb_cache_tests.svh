@@ -1,0 +1,599 @@
+// HIT AND MISS
+task automatic test_hit();
+  int unsigned keys[$];
+  for (int index = 0; index < 6; index++) begin
+    int unsigned key = key_in_set(index % 3, keys);
+    keys.push_back(key);
+    store(key, promoted_entry(key, 1 + 11 * index));
+  end
+  foreach (keys[index]) begin
+    lookup(index % NUM_SLOTS, keys[index]);
+    wait_results();
+  end
+  if (u_dram.read_log.size() != keys.size()) fail("first lookups did not read each entry once");
+  // Each entry again, in another order, without a DRAM read.
+  for (int index = keys.size() - 1; index >= 0; index--) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  if (u_dram.read_log.size() != keys.size()) fail("a hit read DRAM");
+  check_statistics(0, 0);
+endtask
+
+task automatic test_miss();
+  int unsigned keys[$];
+  entry_fields_t fields;
+  // A cleared table, an invalid header, another key, no promoted slot, threshold 0 and 15.
+  for (int index = 0; index < 5; index++) keys.push_back(key_in_set(index, keys));
+  fields = random_fields(keys[1], 5);
+  fields.valid = 1'b0;
+  store(keys[1], encode(fields));
+  store(keys[2], promoted_entry(keys[2] ^ 32'h0010_0000, 7));
+  fields = random_fields(keys[3], 9);
+  foreach (fields.slots[index]) fields.slots[index].count = 2;
+  store(keys[3], encode(fields));
+  fields = random_fields(keys[4], 12);
+  foreach (fields.slots[index]) fields.slots[index].count = index;
+  store(keys[4], encode(fields));
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  cfg.promote_threshold = 0;
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  cfg.promote_threshold = 15;
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  if (u_dram.read_log.size() != keys.size()) fail("entries read more than once");
+  check_statistics(0, 0);
+endtask
+
+// A lookup behind a prefetch of the same entry waits on its fill.
+task automatic test_pending();
+  int unsigned keys[$];
+  u_dram.latency_min = 40;
+  u_dram.latency_max = 80;
+  for (int index = 0; index < 4; index++) begin
+    keys.push_back(key_in_set(index, keys));
+    store(keys[index], promoted_entry(keys[index], 20));
+  end
+  fork
+    begin
+      foreach (keys[index]) prefetch(keys[index]);
+    end
+    begin
+      repeat (3) @(posedge clk);
+      foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+    end
+  join
+  wait_results();
+  // Two lookups of one entry while the fill is in flight.
+  keys.push_back(key_in_set(7, keys));
+  store(keys[4], promoted_entry(keys[4], 3));
+  lookup(0, keys[4]);
+  lookup(1, keys[4]);
+  wait_results();
+  if (u_dram.read_log.size() != keys.size()) fail("a pending fill was read twice");
+  check_statistics(0, 0);
+endtask
+
+// Eight reads in flight with interleaved data.
+task automatic test_inflight();
+  int unsigned keys[$];
+  u_dram.latency_min = 20;
+  u_dram.latency_max = 40;
+  u_dram.r_gap_pct = 5;
+  for (int index = 0; index < 8; index++) begin
+    keys.push_back(key_in_set(index, keys));
+    store(keys[index], promoted_entry(keys[index], 8 * index + 1));
+  end
+  u_dram.hold_reads = 1'b1;
+  foreach (keys[index]) prefetch(keys[index]);
+  repeat (60) @(posedge clk);
+  if (u_dram.outstanding != 8)
+    fail($sformatf("%0d reads in flight, expected 8", u_dram.outstanding));
+  u_dram.hold_reads = 1'b0;
+  wait_quiet();
+  if (u_dram.max_outstanding != 8) fail("never eight reads in flight");
+  if (u_dram.interleaves == 0) fail("read data never interleaved");
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  if (u_dram.read_log.size() != 8) fail("prefetched entries read again");
+  // Eight fills in flight: a lookup waits for a register, a prefetch is dropped.
+  u_dram.hold_reads = 1'b1;
+  for (int index = 0; index < 9; index++) begin
+    keys.push_back(key_in_set(8 + index % 8, keys));
+    store(keys[$], present_entry(keys[$], index));
+  end
+  for (int index = 8; index < 16; index++) prefetch(keys[index]);
+  repeat (20) @(posedge clk);
+  prefetch(keys[16]);
+  repeat (10) @(posedge clk);
+  lookup(0, keys[16]);
+  repeat (80) @(posedge clk);
+  if (u_dram.read_log.size() != 16) fail("a miss issued a read with every register busy");
+  if (expected.size() != 1) fail("the lookup did not wait for a register");
+  u_dram.hold_reads = 1'b0;
+  wait_results();
+  wait_quiet();
+  if (u_dram.read_log.size() != 17) fail("the waiting lookup never read its entry");
+  check_statistics(1, 0);
+endtask
+
+// Every way of a set pinned by a fill, then LRU replacement.
+task automatic test_pinned();
+  int unsigned keys[$];
+  int unsigned reads;
+  for (int index = 0; index < 6; index++) begin
+    keys.push_back(key_in_set(5, keys));
+    store(keys[index], promoted_entry(keys[index], 10));
+  end
+  u_dram.hold_reads = 1'b1;
+  for (int index = 0; index < 4; index++) prefetch(keys[index]);
+  repeat (30) @(posedge clk);
+  // A prefetch into the full set is dropped, a lookup waits.
+  prefetch(keys[4]);
+  repeat (30) @(posedge clk);
+  if (u_dram.read_log.size() != 4) fail("a prefetch into a pinned set was not dropped");
+  lookup(0, keys[4]);
+  repeat (100) @(posedge clk);
+  if (u_dram.read_log.size() != 4) fail("a lookup replaced a pinned line");
+  if (expected.size() != 1) fail("the lookup into a pinned set did not wait");
+  u_dram.hold_reads = 1'b0;
+  wait_results();
+  // The first fill was the least recently used line and was replaced.
+  reads = u_dram.read_log.size();
+  for (int index = 1; index < 5; index++) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  if (u_dram.read_log.size() != reads) fail("a recently used line was replaced");
+  lookup(0, keys[0]);
+  wait_results();
+  if (u_dram.read_log.size() != reads + 1) fail("the replaced line was still cached");
+  // From the oldest: keys 2, 3, 4 and 0.
+  lookup(1, keys[5]);
+  wait_results();
+  lookup(2, keys[4]);
+  wait_results();
+  if (u_dram.read_log.size() != reads + 2) fail("LRU order broken");
+  lookup(0, keys[2]);
+  wait_results();
+  lookup(1, keys[0]);
+  wait_results();
+  if (u_dram.read_log.size() != reads + 3) fail("LRU victim not the oldest way");
+  lookup(2, keys[3]);
+  wait_results();
+  if (u_dram.read_log.size() != reads + 4) fail("replaced line still cached");
+  check_statistics(1, 0);
+endtask
+
+// CORRUPTED ENTRIES
+task automatic test_corrupt();
+  int unsigned keys[$];
+  int unsigned bad = 0;
+  entry_fields_t fields;
+  entry_t entry;
+  entry_outcome_e outcome;
+  entry_t beats;
+  // A flipped bit in each beat position.
+  for (int beat = 0; beat < ENTRY_BEATS; beat++) begin
+    int unsigned bit_index;
+    keys.push_back(key_in_set(beat % 16, keys));
+    entry = promoted_entry(keys[$], 64);
+    do bit_index = $urandom_range(0, AXI_DATA_W - 1); while (beat == 0 && bit_index == 31);
+    entry[beat][bit_index] = ~entry[beat][bit_index];
+    store(keys[$], entry);
+    lookup_expect(beat % NUM_SLOTS, keys[$], MASK_BAD);
+    bad++;
+  end
+  wait_results();
+  // Structure errors with a good CRC-16.
+  for (int kind = 0; kind < 6; kind++) begin
+    keys.push_back(key_in_set(kind, keys));
+    fields = random_fields(keys[$], 40);
+    fields.slots[0].count = 15;
+    entry = encode(fields);
+    case (kind)
+      0: entry[0][38:32] = 7'd65;
+      1: entry[0][38:32] = 7'd127;
+      2: begin  // two slots swapped
+        logic [31:0] word = entry[3][31:0];
+        entry[3][31:0] = entry[3][63:32];
+        entry[3][63:32] = word;
+      end
+      3: entry[5][47:32] = entry[5][15:0];  // a repeated position
+      4: entry[16][127:96] = 32'h0000_9000;  // last slot at 36,864
+      default: entry[0][71:64] = 8'd144;
+    endcase
+    if (kind == 4) entry[0][38:32] = 7'd64;
+    entry[0][127:112] = crc16(entry);
+    store(keys[$], entry);
+    if (!entry_bad(entry)) fail($sformatf("model: structure case %0d is not bad", kind));
+    lookup_expect(kind % NUM_SLOTS, keys[$], MASK_BAD);
+    bad++;
+  end
+  wait_results();
+  // Next column 143 and a bad field under a clear valid bit are fine.
+  keys.push_back(key_in_set(9, keys));
+  fields = random_fields(keys[$], 10);
+  fields.next_column = 143;
+  fields.slots[3].count = 15;
+  store(keys[$], encode(fields));
+  lookup(0, keys[$]);
+  keys.push_back(key_in_set(10, keys));
+  entry = promoted_entry(keys[$], 10);
+  entry[0][31] = 1'b0;
+  entry[0][71:64] = 8'd200;
+  store(keys[$], entry);
+  lookup(1, keys[$]);
+  wait_results();
+  // A dropped entry is read again, and the learner sees it bad.
+  lookup_expect(2, keys[0], MASK_BAD);
+  wait_results();
+  bad++;
+  learn_lookup(keys[1], outcome, beats);
+  if (outcome != ENTRY_BAD) fail("learner lookup of a bad entry not bad");
+  learn_abandon();
+  bad++;
+  check_statistics(0, bad, 1);
+  if (u_dram.read_log.size() != keys.size() + 2) fail("bad entries kept in the cache");
+endtask
+
+task automatic test_error();
+  int unsigned keys[$];
+  logic [39:0] addr;
+  entry_outcome_e outcome;
+  entry_t beats;
+  for (int index = 0; index < 17; index++) begin
+    keys.push_back(key_in_set(index % 16, keys));
+    store(keys[index], promoted_entry(keys[index], 30));
+    addr = table_address(cfg.defect_base, cfg.defect_size_log2, keys[index]);
+    u_dram.error_beat_of[addr] = index;
+  end
+  // The lookup that waited on the failed fill is told bad, the next one reads the entry again.
+  prefetch(keys[0]);
+  lookup_expect(0, keys[0], MASK_BAD);
+  lookup(1, keys[0]);
+  for (int index = 1; index < 17; index++) lookup_expect(index % NUM_SLOTS, keys[index], MASK_BAD);
+  wait_results();
+  // The next read succeeds.
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  addr = table_address(cfg.defect_base, cfg.defect_size_log2, keys[3]);
+  u_dram.error_beat_of[addr] = 16;
+  keys.push_back(key_in_set(3, keys));
+  store(keys[$], present_entry(keys[$], 2));
+  addr = table_address(cfg.defect_base, cfg.defect_size_log2, keys[$]);
+  u_dram.error_beat_of[addr] = 0;
+  learn_lookup(keys[$], outcome, beats);
+  if (outcome != ENTRY_BAD) fail("learner lookup after an error response not bad");
+  learn_abandon();
+  check_statistics(0, 18, 1);
+endtask
+
+// A full entry, with promoted slots sharing columns and both ends of the codeword.
+task automatic test_full64();
+  int unsigned key;
+  entry_fields_t fields;
+  int unsigned positions[$];
+  for (int round = 0; round < 4; round++) begin
+    key = key_in_set(round);
+    fields.valid = 1'b1;
+    fields.key = key;
+    fields.overflow = 16'hFFFF;
+    fields.next_column = 0;
+    fields.slots.delete();
+    positions.delete();
+    positions.push_back(0);
+    positions.push_back(CODE_BITS - 1);
+    for (int index = 0; index < 20; index++) positions.push_back(7 * Z + 3 * index);
+    while (positions.size() < 64) begin
+      int unsigned position = $urandom_range(0, CODE_BITS - 1);
+      if (!(position inside {positions})) positions.push_back(position);
+    end
+    positions.sort();
+    foreach (positions[index]) begin
+      slot_t slot;
+      slot.position = positions[index];
+      slot.stuck = index % 2;
+      slot.count = round == 0 ? 15 : $urandom_range(0, 15);
+      slot.age = 0;
+      fields.slots.push_back(slot);
+    end
+    store(key, encode(fields));
+    lookup(round % NUM_SLOTS, key);
+    wait_results();
+  end
+  check_statistics(0, 0);
+endtask
+
+// STALE LOOKUPS
+task automatic test_stale();
+  int unsigned keys[$];
+  int unsigned writes;
+  for (int index = 0; index < 4; index++) begin
+    keys.push_back(key_in_set(index, keys));
+    store(keys[index], promoted_entry(keys[index], 40));
+  end
+  stale_test = 1'b1;
+  // The slot leaves mid-expansion, no word is written after that.
+  lookup(1, keys[0]);
+  wait (plane_writes[1] >= 50);
+  @(posedge clk);
+  lookup_if.slot_live[1] <= 1'b0;
+  @(posedge clk);
+  writes = plane_writes[1];
+  wait_results();
+  if (plane_writes[1] != writes) fail("M plane written after the slot went stale");
+  // The slot's generation moves on before the fill ends, nothing is written.
+  u_dram.latency_min = 60;
+  u_dram.latency_max = 60;
+  lookup(2, keys[1]);
+  repeat (20) @(posedge clk);
+  lookup_if.slot_gen[2] <= lookup_if.slot_gen[2] + 1'b1;
+  wait_results();
+  if (plane_writes[2] != 0) fail("M plane written for an old generation");
+  // Live again for the next lookup of the same slot.
+  stale_test = 1'b0;
+  lookup(2, keys[2]);
+  lookup(1, keys[3]);
+  wait_results();
+  check_statistics(0, 0);
+endtask
+
+// TABLE SIZES
+task automatic test_sizes();
+  for (int size = 0; size <= 22; size++) begin
+    int unsigned keys[$];
+    logic [39:0] want[$];
+    cfg.defect_size_log2 = 5'(size);
+    cfg.defect_base = (size % 2) ? 40'hFF_FFFF_0000 : 40'(64'h00_4000_0000 + 512 * size);
+    reset_dut();
+    clear_counts();
+    @(posedge clk);
+    for (int index = 0; index < 4; index++) begin
+      int unsigned key = $urandom() & 32'h3FFF_FFFF;
+      logic [39:0] addr = table_address(cfg.defect_base, cfg.defect_size_log2, key);
+      keys.push_back(key);
+      if (!(addr inside {want})) want.push_back(addr);
+      store(key, promoted_entry(key, index + 1));
+    end
+    foreach (keys[index]) begin
+      lookup(index % NUM_SLOTS, keys[index]);
+      wait_results();
+    end
+    if (u_dram.read_log.size() != want.size()) begin
+      fail($sformatf("size %0d: %0d reads, expected %0d", size, u_dram.read_log.size(), want.size()
+           ));
+    end else begin
+      foreach (want[index]) begin
+        if (u_dram.read_log[index].addr != want[index]) begin
+          fail(
+              $sformatf(
+              "size %0d: AR address %h, expected %h", size, u_dram.read_log[index].addr, want[index]
+              ));
+        end
+      end
+    end
+    check_statistics(0, 0);
+  end
+endtask
+
+// LEARNER
+task automatic test_learn();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  entry_t old_entry;
+  entry_t next;
+  bit error;
+  int unsigned reads;
+  int unsigned learner = 0;
+  for (int index = 0; index < 6; index++) keys.push_back(key_in_set(index, keys));
+  store(keys[0], promoted_entry(keys[0], 12));
+  // Present, commit, then the scheduler hits on the written entry.
+  learn_lookup(keys[0], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_PRESENT) fail("present entry not present to the learner");
+  next = promoted_entry(keys[0], 20);
+  learn_commit(next, error);
+  if (error) fail("commit error on an OKAY response");
+  if (table_entry(keys[0]) != next) fail("write-back did not reach DRAM");
+  reads = u_dram.read_log.size();
+  lookup(0, keys[0]);
+  wait_results();
+  if (u_dram.read_log.size() != reads) fail("committed line not kept");
+  // Absent, abandoned.
+  learn_lookup(keys[1], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_ABSENT) fail("cleared entry not absent");
+  learn_abandon();
+  lookup(1, keys[1]);
+  wait_results();
+  // Absent because another key holds the entry, and the commit replaces it.
+  store(keys[2], promoted_entry(keys[2] ^ 32'h0010_0000, 5));
+  learn_lookup(keys[2], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_ABSENT) fail("entry of another key not absent");
+  next = promoted_entry(keys[2], 3);
+  learn_commit(next, error);
+  if (error) fail("commit error on an OKAY response");
+  lookup(2, keys[2]);
+  lookup(0, keys[2] ^ 32'h0010_0000);
+  wait_results();
+  // A write error invalidates the line, the next lookup reads DRAM again.
+  store(keys[3], promoted_entry(keys[3], 9));
+  old_entry = table_entry(keys[3]);
+  learn_lookup(keys[3], outcome, beats);
+  learner++;
+  u_dram.write_error_next = 1'b1;
+  learn_commit(promoted_entry(keys[3], 30), error);
+  if (!error) fail("write error not reported");
+  if (table_entry(keys[3]) != old_entry) fail("failed write changed DRAM");
+  reads = u_dram.read_log.size();
+  lookup(1, keys[3]);
+  wait_results();
+  if (u_dram.read_log.size() != reads + 1) fail("line kept after a write error");
+  // A lookup during the write-back waits and sees the new entry.
+  store(keys[4], promoted_entry(keys[4], 9));
+  learn_lookup(keys[4], outcome, beats);
+  learner++;
+  old_entry = table_entry(keys[4]);
+  next = promoted_entry(keys[4], 33);
+  u_dram.aw_ready_pct = 5;
+  fork
+    learn_commit(next, error);
+    begin
+      wait (learn_if.commit_valid && learn_if.commit_ready);
+      @(posedge clk);
+      lookup_also(2, keys[4], next);
+    end
+  join
+  wait_results();
+  u_dram.aw_ready_pct = 60;
+  // The expander holds the line, the commit waits for it.
+  store(keys[5], promoted_entry(keys[5], 50));
+  learn_lookup(keys[5], outcome, beats);
+  learner++;
+  next = promoted_entry(keys[5], 2);
+  old_entry = table_entry(keys[5]);
+  lookup_also(0, keys[5], next);
+  learn_commit(next, error);
+  wait_results();
+  if (table_entry(keys[5]) != next) fail("commit after the expander did not reach DRAM");
+  check_statistics(0, 0, learner);
+endtask
+
+// A learner lookup races prefetches into its set, and its line is never replaced.
+task automatic test_race();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  entry_t next;
+  bit error;
+  int unsigned reads;
+  int unsigned dropped;
+  for (int index = 0; index < 10; index++) begin
+    keys.push_back(key_in_set(11, keys));
+    store(keys[index], promoted_entry(keys[index], index + 1));
+  end
+  u_dram.latency_min = 30;
+  u_dram.latency_max = 50;
+  fork
+    learn_lookup(keys[0], outcome, beats);
+    prefetch(keys[1]);
+  join_none
+  @(posedge clk);
+  for (int index = 2; index < 9; index++) prefetch(keys[index]);
+  wait fork;
+  wait_quiet();
+  // Three ways are left beside the learner's line.
+  reads = u_dram.read_log.size();
+  if (reads != 4)
+    fail($sformatf("%0d reads into a set with the learner's line, expected 4", reads));
+  dropped = 8 - (reads - 1);
+  for (int index = 1; index < 10; index++) begin
+    prefetch(keys[index]);
+    wait_quiet();
+  end
+  next = promoted_entry(keys[0], 25);
+  learn_commit(next, error);
+  if (error) fail("commit error");
+  reads = u_dram.read_log.size();
+  lookup(0, keys[0]);
+  wait_results();
+  if (u_dram.read_log.size() != reads) fail("the learner's line was replaced");
+  check_statistics(dropped, 0, 1);
+endtask
+
+// RESET
+task automatic test_reset();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  bit error;
+  for (int index = 0; index < 8; index++) begin
+    keys.push_back(key_in_set(index, keys));
+    store(keys[index], promoted_entry(keys[index], 6));
+  end
+  learn_lookup(keys[7], outcome, beats);
+  u_dram.hold_reads = 1'b1;
+  u_dram.aw_ready_pct = 0;
+  fork
+    learn_commit(promoted_entry(keys[7], 8), error);
+  join_none
+  repeat (2) @(posedge clk);
+  for (int index = 0; index < 5; index++) prefetch(keys[index]);
+  lookup(0, keys[5]);
+  repeat (40) @(posedge clk);
+  // Reset with five reads and a write in flight, then stray responses and a lookup at once.
+  reset_dut(3);
+  clear_counts();
+  u_dram.hold_reads = 1'b0;
+  u_dram.aw_ready_pct = 60;
+  u_dram.inject_stray_read(3'd6);
+  u_dram.inject_stray_response();
+  lookup(1, keys[6]);
+  wait_results();
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
+  wait_results();
+  check_statistics(0, 0);
+endtask
+
+// RANDOM MIX
+task automatic test_random();
+  int unsigned keys[$];
+  int unsigned bad_entries[$];
+  int unsigned learner = 0;
+  cfg.defect_size_log2 = 5'd6;
+  u_dram.read_error_pct = 3;
+  accept_current = 1'b1;
+  for (int index = 0; index < 40; index++) begin
+    int unsigned key = $urandom() & 32'h3FFF_FFFF;
+    keys.push_back(key);
+    case ($urandom_range(
+        0, 9
+    ))
+      0: ;  // left as it is
+      1: begin
+        entry_t entry = promoted_entry(key, $urandom_range(1, 64));
+        int unsigned beat = $urandom_range(1, 16);
+        int unsigned bit_index = $urandom_range(0, 127);
+        entry[beat][bit_index] = ~entry[beat][bit_index];
+        store(key, entry);
+      end
+      default: store(key, present_entry(key, $urandom_range(0, 64)));
+    endcase
+  end
+  fork
+    begin
+      for (int index = 0; index < 300; index++) begin
+        int unsigned key = keys[$urandom_range(0, keys.size()-1)];
+        if ($urandom_range(0, 3) == 0) prefetch(key);
+        else lookup($urandom_range(0, NUM_SLOTS - 1), key, 1'b1);
+        repeat ($urandom_range(0, 6)) @(posedge clk);
+      end
+    end
+    begin
+      for (int index = 0; index < 25; index++) begin
+        int unsigned key = keys[$urandom_range(0, keys.size() - 1)];
+        entry_outcome_e outcome;
+        entry_t beats;
+        bit error;
+        learn_lookup(key, outcome, beats);
+        learner++;
+        if (outcome == ENTRY_BAD || $urandom_range(0, 3) == 0) begin
+          learn_abandon();
+        end else begin
+          entry_t next = present_entry(key, $urandom_range(1, 64));
+          learn_commit(next, error);
+          if (error) fail("commit error");
+        end
+        repeat ($urandom_range(0, 60)) @(posedge clk);
+      end
+    end
+  join
+  wait_results();
+  wait_quiet();
+  // Every miss issued a read, and every read that failed counted once.
+  if (stat_misses != u_dram.read_log.size()) fail("misses differ from DRAM reads");
+  if (stat_hits + stat_misses > lookups_sent + prefetches_sent + learner) fail("too many counts");
+  if (stat_hits + stat_misses < lookups_sent + learner) fail("a lookup was not counted");
+  if (stat_bad < u_dram.read_errors) fail("an error response was not counted");
+endtask

@@ -1,0 +1,420 @@
+// Handshake, line-state and mask rules of the defect-map cache.
+module bs_defect_cache_checker
+  import bs_pkg::*;
+  import bs_defect_pkg::*;
+#(
+    parameter int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS
+) (
+    input logic                                     clk,
+    input logic                                     rst_n,
+    // DRAM port
+    input logic                                     arvalid,
+    input logic                                     arready,
+    input logic [            AXI_ID_W-1:0]          arid,
+    input logic [          AXI_ADDR_W-1:0]          araddr,
+    input logic [                     7:0]          arlen,
+    input logic [                     2:0]          arsize,
+    input logic [                     1:0]          arburst,
+    input logic [                     3:0]          arcache,
+    input logic [                     2:0]          arprot,
+    input logic                                     rvalid,
+    input logic                                     rready,
+    input logic [            AXI_ID_W-1:0]          rid,
+    input logic [          AXI_DATA_W-1:0]          rdata,
+    input logic [                     1:0]          rresp,
+    input logic                                     rlast,
+    input logic                                     awvalid,
+    input logic                                     awready,
+    input logic [            AXI_ID_W-1:0]          awid,
+    input logic [          AXI_ADDR_W-1:0]          awaddr,
+    input logic [                     7:0]          awlen,
+    input logic [                     2:0]          awsize,
+    input logic [                     1:0]          awburst,
+    input logic [                     3:0]          awcache,
+    input logic [                     2:0]          awprot,
+    input logic                                     wvalid,
+    input logic                                     wready,
+    input logic [          AXI_DATA_W-1:0]          wdata,
+    input logic [          AXI_STRB_W-1:0]          wstrb,
+    input logic                                     wlast,
+    input logic                                     bvalid,
+    input logic                                     bready,
+    input logic [            AXI_ID_W-1:0]          bid,
+    input logic [                     1:0]          bresp,
+    // scheduler lookups
+    input logic                                     lookup_valid,
+    input logic                                     lookup_ready,
+    input key_t                                     lookup_key,
+    input logic                                     lookup_prefetch,
+    input tid_t                                     lookup_tid,
+    input logic                                     result_valid,
+    input tid_t                                     result_tid,
+    input mask_outcome_e                            result_outcome,
+    input logic [           NUM_SLOTS-1:0]          slot_live,
+    input logic [NUM_SLOTS-1:0][GEN_W-1:0]          slot_gen,
+    // learner port
+    input logic                                     learn_lookup_valid,
+    input logic                                     learn_lookup_ready,
+    input key_t                                     learn_lookup_key,
+    input logic                                     answer_valid,
+    input entry_outcome_e                           answer_outcome,
+    input logic                                     beat_valid,
+    input logic [        BEAT_INDEX_W-1:0]          beat_index,
+    input logic                                     commit_valid,
+    input logic                                     commit_ready,
+    input logic [          AXI_DATA_W-1:0]          commit_data,
+    input logic                                     commit_last,
+    input logic                                     commit_done,
+    input logic                                     abandon,
+    // M plane
+    input logic                                     mask_en,
+    input logic                                     mask_we,
+    input logic [              SLOT_W-1:0]          mask_slot,
+    input logic [               COL_W-1:0]          mask_addr,
+    input logic                                     expander_start,
+    input tid_t                                     expander_tid,     // lookup being expanded
+    input logic                                     expander_stale,
+    // line state, miss-status registers and pins
+    input logic [           NUM_LINES-1:0][1:0]     line_state,
+    input logic [           NUM_LINES-1:0][LINE_TAG_W-1:0] line_tag,
+    input logic [           NUM_MSHRS-1:0]          mshr_valid,
+    input entry_addr_t [    NUM_MSHRS-1:0]          mshr_addr,
+    input logic [           NUM_LINES-1:0]          pinned,
+    input logic                                     alloc_valid,
+    input logic [              LINE_W-1:0]          alloc_line,
+    input logic                                     hold,
+    input logic [              LINE_W-1:0]          hold_line
+);
+
+  // Reset low in the sampled cycle also excuses a drop or a change, because disable iff sees the
+  // current reset, which a testbench may release in the same time step.
+
+  // RESET
+  no_transfer_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready)
+  else $error("DRAM port active while reset is low");
+
+  no_lookup_in_reset :
+  assert property (@(posedge clk) !rst_n |->
+      !lookup_ready && !learn_lookup_ready && !result_valid && !answer_valid && !beat_valid &&
+      !commit_ready && !commit_done && !mask_en)
+  else $error("cache port active while reset is low");
+
+  // AXI HANDSHAKES
+  logic [AXI_ID_W+AXI_ADDR_W+21:0] ar_payload;
+  logic [AXI_ID_W+AXI_ADDR_W+21:0] aw_payload;
+  logic [AXI_DATA_W+AXI_STRB_W:0]  w_payload;
+  logic [AXI_ID_W+AXI_DATA_W+2:0]  r_payload;
+  logic [AXI_ID_W+1:0]             b_payload;
+
+  assign ar_payload = {arid, araddr, arlen, arsize, arburst, arcache, arprot};
+  assign aw_payload = {awid, awaddr, awlen, awsize, awburst, awcache, awprot};
+  assign w_payload = {wdata, wstrb, wlast};
+  assign r_payload = {rid, rdata, rresp, rlast};
+  assign b_payload = {bid, bresp};
+
+  ar_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid && !arready |=> !rst_n || (arvalid && $stable(
+      ar_payload
+  )))
+  else $error("AR dropped or changed before ready");
+
+  aw_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid && !awready |=> !rst_n || (awvalid && $stable(
+      aw_payload
+  )))
+  else $error("AW dropped or changed before ready");
+
+  w_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid && !wready |=> !rst_n || (wvalid && $stable(
+      w_payload
+  )))
+  else $error("W dropped or changed before ready");
+
+  r_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rvalid && !rready |=> !rst_n || (rvalid && $stable(
+      r_payload
+  )))
+  else $error("R dropped or changed before ready");
+
+  b_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && !bready |=> !rst_n || (bvalid && $stable(
+      b_payload
+  )))
+  else $error("B dropped or changed before ready");
+
+  ar_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      arvalid |-> arlen == 8'(ENTRY_BEATS - 1) && arsize == AXI_SIZE_16 &&
+      arburst == AXI_BURST_INCR && arcache == AXI_CACHE_MODIFIABLE && arprot == '0 &&
+      araddr[ENTRY_STRIDE_LOG2-1:0] == '0)
+  else $error("AR fields");
+
+  aw_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      awvalid |-> awid == '0 && awlen == 8'(ENTRY_BEATS - 1) && awsize == AXI_SIZE_16 &&
+      awburst == AXI_BURST_INCR && awcache == AXI_CACHE_MODIFIABLE && awprot == '0 &&
+      awaddr[ENTRY_STRIDE_LOG2-1:0] == '0)
+  else $error("AW fields");
+
+  w_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid |-> wstrb == '1)
+  else $error("partial write strobe");
+
+  // IDS IN FLIGHT
+  // A read is in flight from its AR handshake until its last R beat.
+  logic [NUM_MSHRS-1:0] read_in_flight_q;
+  logic                 write_in_flight_q;
+  logic [4:0]           write_beats_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_in_flight_q  <= '0;
+      write_in_flight_q <= 1'b0;
+      write_beats_q     <= '0;
+    end else begin
+      if (rvalid && rready && rlast) begin
+        read_in_flight_q[rid] <= 1'b0;
+      end
+      if (arvalid && arready) begin
+        read_in_flight_q[arid] <= 1'b1;
+      end
+      if (awvalid && awready) begin
+        write_in_flight_q <= 1'b1;
+      end
+      if (bvalid && bready) begin
+        write_in_flight_q <= 1'b0;
+      end
+      if (wvalid && wready) begin
+        write_beats_q <= wlast ? '0 : write_beats_q + 1'b1;
+      end
+    end
+  end
+
+  read_id_free :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid |-> !read_in_flight_q[arid])
+  else $error("ARID %0d reused while its read is in flight", arid);
+
+  one_write :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid |-> !write_in_flight_q)
+  else $error("second write while one is outstanding");
+
+  w_last_place :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wvalid |-> wlast == (write_beats_q == 5'(ENTRY_BEATS - 1)))
+  else $error("WLAST not on beat 16");
+
+  // SCHEDULER LOOKUPS
+  lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !lookup_ready |=> !rst_n ||
+      (lookup_valid && $stable(
+      {lookup_key, lookup_prefetch, lookup_tid}
+  )))
+  else $error("lookup dropped or changed before ready");
+
+  // Results come back in the order the lookups were taken.
+  localparam int unsigned PENDING_DEPTH = 8;
+  tid_t                             pending_tid_q[PENDING_DEPTH];
+  logic [$clog2(PENDING_DEPTH)-1:0] pending_head_q;
+  logic [$clog2(PENDING_DEPTH)-1:0] pending_tail_q;
+  logic [$clog2(PENDING_DEPTH):0]   pending_count_q;
+  logic                             take_lookup;
+
+  assign take_lookup = lookup_valid && lookup_ready && !lookup_prefetch;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_head_q  <= '0;
+      pending_tail_q  <= '0;
+      pending_count_q <= '0;
+    end else begin
+      if (take_lookup) begin
+        pending_tid_q[pending_tail_q] <= lookup_tid;
+        pending_tail_q <= pending_tail_q + 1'b1;
+      end
+      if (result_valid) begin
+        pending_head_q <= pending_head_q + 1'b1;
+      end
+      pending_count_q <= pending_count_q + (take_lookup ? 1'b1 : 1'b0) - (result_valid ? 1'b1 : 1'b0);
+    end
+  end
+
+  result_for_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> pending_count_q != '0)
+  else $error("result with no lookup outstanding");
+
+  result_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && pending_count_q != '0 |-> result_tid == pending_tid_q[pending_head_q])
+  else $error("result tid %0d/%0d out of order", result_tid.slot, result_tid.gen);
+
+  pending_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) pending_count_q <= PENDING_DEPTH)
+  else $error("more lookups outstanding than the checker tracks");
+
+  result_outcome_legal :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> result_outcome inside {MASK_NONE, MASK_BUILT, MASK_BAD})
+  else $error("result outcome out of range");
+
+  // LEARNER PORT
+  // One learner transaction at a time: lookup, answer, beats, then a commit or an abandon.
+  logic       learn_wait_answer_q;
+  logic       learn_beats_q;
+  logic [4:0] learn_next_beat_q;
+  logic       learn_commit_end_q;  // commit beats done, waiting for the response
+
+  learn_lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      learn_lookup_valid && !learn_lookup_ready |=> !rst_n ||
+      (learn_lookup_valid && $stable(
+      learn_lookup_key
+  )))
+  else $error("learner lookup dropped or changed before ready");
+
+  commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_ready |=> !rst_n ||
+      (commit_valid && $stable(
+      {commit_data, commit_last}
+  )))
+  else $error("commit beat dropped or changed before ready");
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      learn_wait_answer_q <= 1'b0;
+      learn_beats_q <= 1'b0;
+      learn_next_beat_q <= '0;
+      learn_commit_end_q <= 1'b0;
+    end else begin
+      if (learn_lookup_valid && learn_lookup_ready) begin
+        learn_wait_answer_q <= 1'b1;
+      end
+      if (answer_valid) begin
+        learn_wait_answer_q <= 1'b0;
+        learn_beats_q <= answer_outcome == ENTRY_PRESENT;
+        learn_next_beat_q <= '0;
+      end
+      if (beat_valid) begin
+        learn_next_beat_q <= learn_next_beat_q + 1'b1;
+        if (learn_next_beat_q == 5'(ENTRY_BEATS - 1)) begin
+          learn_beats_q <= 1'b0;
+        end
+      end
+      if (commit_valid && commit_ready && commit_last) begin
+        learn_commit_end_q <= 1'b1;
+      end
+      if (commit_done) begin
+        learn_commit_end_q <= 1'b0;
+      end
+    end
+  end
+
+  answer_for_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> learn_wait_answer_q)
+  else $error("answer with no learner lookup");
+
+  beats_after_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> learn_beats_q && beat_index == learn_next_beat_q)
+  else $error("entry beat %0d out of order or without a present answer", beat_index);
+
+  commit_only_held :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_ready |-> hold)
+  else $error("commit taken without a held line");
+
+  done_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> learn_commit_end_q)
+  else $error("commit_done before the last commit beat");
+
+  // MISS-STATUS REGISTERS AND LINES
+  localparam logic [1:0] LINE_FILLING = 2'd1;
+  localparam logic [1:0] LINE_VALID = 2'd2;
+
+  logic [NUM_LINES-1:0] line_valid;
+  logic [NUM_LINES-1:0] line_filling;
+
+  always_comb begin
+    for (int line = 0; line < NUM_LINES; line++) begin
+      line_valid[line]   = line_state[line] == LINE_VALID;
+      line_filling[line] = line_state[line] == LINE_FILLING;
+    end
+  end
+
+  for (genvar first = 0; first < NUM_MSHRS; first++) begin : g_mshr
+    for (genvar second = first + 1; second < NUM_MSHRS; second++) begin : g_other
+      mshr_unique :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          mshr_valid[first] && mshr_valid[second] |-> mshr_addr[first] != mshr_addr[second])
+      else $error("address in registers %0d and %0d", first, second);
+    end
+  end
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_line
+    entry_addr_t line_addr;
+
+    assign line_addr = {line_tag[line], line[LINE_W-1:WAY_W]};
+
+    for (genvar other = line + 1; other < NUM_LINES; other++) begin : g_other
+      if (other[LINE_W-1:WAY_W] == line[LINE_W-1:WAY_W]) begin : g_same_set
+        line_unique :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            (line_valid[line] || line_filling[line]) && (line_valid[other] || line_filling[other])
+            |-> line_tag[line] != line_tag[other])
+        else $error("address in lines %0d and %0d", line, other);
+      end
+    end
+
+    for (genvar mshr = 0; mshr < NUM_MSHRS; mshr++) begin : g_mshr
+      line_not_in_flight :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          line_valid[line] && mshr_valid[mshr] |-> line_addr != mshr_addr[mshr])
+      else $error("address of valid line %0d also in register %0d", line, mshr);
+    end
+  end
+
+  pinned_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !pinned[alloc_line])
+  else $error("pinned line %0d replaced", alloc_line);
+
+  held_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && hold |-> alloc_line != hold_line)
+  else $error("the learner's line replaced");
+
+  // M PLANE
+  // Every expansion writes columns 0 to 143 in order, and only while its lookup is live.
+  logic [COL_W:0] mask_writes_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || expander_start) begin
+      mask_writes_q <= '0;
+    end else if (mask_en) begin
+      mask_writes_q <= mask_writes_q + 1'b1;
+    end
+  end
+
+  mask_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_en |-> slot_live[mask_slot] && slot_gen[mask_slot] == expander_tid.gen &&
+      mask_slot == expander_tid.slot && mask_we)
+  else $error("M plane of slot %0d written while its lookup is not live", mask_slot);
+
+  mask_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mask_en |-> COL_W'(mask_writes_q) == mask_addr && mask_writes_q < (COL_W + 1)'(NUM_COLS))
+  else $error("M column %0d written as word %0d", mask_addr, mask_writes_q);
+
+  mask_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_outcome == MASK_BUILT && !expander_stale |->
+      mask_writes_q == (COL_W + 1)'(NUM_COLS))
+  else $error("MASK_BUILT after %0d M words", mask_writes_q);
+
+endmodule
