@@ -75,14 +75,17 @@ module bs_defect_cache
   logic                     expander_pin;
   logic        [LINE_W-1:0] expander_pin_line;
   logic                     expander_start;
+  logic                     expander_bad;
+  logic        [LINE_W-1:0] expander_line;
+  key_t                     expander_key;
+  tid_t                     expander_tid;
   logic                     answer_idle;
   logic                     answer_pin;
   logic        [LINE_W-1:0] answer_pin_line;
   logic                     answer_start;
-  logic                     start_bad;
-  logic        [LINE_W-1:0] start_line;
-  key_t                     start_key;
-  tid_t                     start_tid;
+  logic                     answer_bad;
+  logic        [LINE_W-1:0] answer_line;
+  key_t                     answer_key;
   logic                     commit_start;
   logic                     commit_busy;
   logic                     hold;
@@ -112,14 +115,17 @@ module bs_defect_cache
       .expander_pin     (expander_pin),
       .expander_pin_line(expander_pin_line),
       .expander_start   (expander_start),
+      .expander_bad     (expander_bad),
+      .expander_line    (expander_line),
+      .expander_key     (expander_key),
+      .expander_tid     (expander_tid),
       .answer_idle      (answer_idle),
       .answer_pin       (answer_pin),
       .answer_pin_line  (answer_pin_line),
       .answer_start     (answer_start),
-      .start_bad        (start_bad),
-      .start_line       (start_line),
-      .start_key        (start_key),
-      .start_tid        (start_tid),
+      .answer_bad       (answer_bad),
+      .answer_line      (answer_line),
+      .answer_key       (answer_key),
       .abandon          (learn.abandon),
       .commit_start     (commit_start),
       .commit_busy      (commit_busy),
@@ -254,10 +260,10 @@ module bs_defect_cache
       .rst_n            (rst_n),
       .promote_threshold(cfg.promote_threshold),
       .start            (expander_start),
-      .start_bad        (start_bad),
-      .start_line       (start_line),
-      .start_key        (start_key),
-      .start_tid        (start_tid),
+      .start_bad        (expander_bad),
+      .start_line       (expander_line),
+      .start_key        (expander_key),
+      .start_tid        (expander_tid),
       .idle             (expander_idle),
       .pin_valid        (expander_pin),
       .pin_line         (expander_pin_line),
@@ -292,9 +298,9 @@ module bs_defect_cache
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (answer_start),
-      .start_bad     (start_bad),
-      .start_line    (start_line),
-      .start_key     (start_key),
+      .start_bad     (answer_bad),
+      .start_line    (answer_line),
+      .start_key     (answer_key),
       .idle          (answer_idle),
       .pin_valid     (answer_pin),
       .pin_line      (answer_pin_line),

@@ -26,16 +26,18 @@ module bs_defect_tags
     input  logic                     expander_pin,
     input  logic [       LINE_W-1:0] expander_pin_line,
     output logic                     expander_start,
+    output logic                     expander_bad,       // report MASK_BAD without a read
+    output logic [       LINE_W-1:0] expander_line,
+    output key_t                     expander_key,
+    output tid_t                     expander_tid,
     // answer stream
     input  logic                     answer_idle,
     input  logic                     answer_pin,
     input  logic [       LINE_W-1:0] answer_pin_line,
     output logic                     answer_start,
-    // start payload, shared by both readers
-    output logic                     start_bad,
-    output logic [       LINE_W-1:0] start_line,
-    output key_t                     start_key,
-    output tid_t                     start_tid,
+    output logic                     answer_bad,         // report ENTRY_BAD without a read
+    output logic [       LINE_W-1:0] answer_line,
+    output key_t                     answer_key,
     // learner hold and commit
     input  logic                     abandon,
     input  logic                     commit_start,
@@ -82,8 +84,16 @@ module bs_defect_tags
   logic                                     stage_waiting_q;  // on the fill of stage_mshr_q
   logic                                     stage_bad_q;  // that fill was dropped
   logic        [MSHR_W-1:0]                 stage_mshr_q;
-  logic        [LINE_W-1:0]                 stage_line_q;
-  logic                                     stage_allocated_q;
+
+  // MISS OWNERS
+  // A lookup that misses leaves the tag stage at once. Its register keeps it as the owner, and
+  // after the fill the owner goes to the expander or answer stream ahead of a tag-stage hit.
+  logic        [NUM_MSHRS-1:0]              owner_q;
+  logic        [NUM_MSHRS-1:0]              owner_learn_q;
+  logic        [NUM_MSHRS-1:0]              owner_ready_q;  // fill ended
+  logic        [NUM_MSHRS-1:0]              owner_bad_q;
+  key_t        [NUM_MSHRS-1:0]              owner_key_q;
+  tid_t        [NUM_MSHRS-1:0]              owner_tid_q;
 
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
@@ -91,6 +101,7 @@ module bs_defect_tags
   logic        [NUM_MSHRS-1:0]              mshr_valid_event;
   logic                                     hold_event;
   logic        [NUM_LINES-1:0]              pinned;
+  logic        [NUM_LINES-1:0]              owner_pinned;
   logic                                     committing;
 
   always_comb begin
@@ -106,8 +117,15 @@ module bs_defect_tags
     hold_event = hold_q && !abandon && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
 
+    owner_pinned = '0;
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      if (owner_q[mshr] && owner_ready_q[mshr] && !owner_bad_q[mshr]) begin
+        owner_pinned[mshr_line_q[mshr]] = 1'b1;
+      end
+    end
+
     for (int line = 0; line < NUM_LINES; line++) begin
-      pinned[line] = line_state_event[line] == LINE_FILLING ||
+      pinned[line] = line_state_event[line] == LINE_FILLING || owner_pinned[line] ||
           (expander_pin && expander_pin_line == LINE_W'(line)) ||
           (answer_pin && answer_pin_line == LINE_W'(line)) ||
           (hold_event && hold_line_q == LINE_W'(line));
@@ -184,17 +202,51 @@ module bs_defect_tags
     mshr_free = 1'b0;
     free_mshr = '0;
     for (int mshr = NUM_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (!mshr_valid_event[mshr]) begin
+      if (!mshr_valid_event[mshr] && !owner_q[mshr]) begin
         mshr_free = 1'b1;
         free_mshr = MSHR_W'(mshr);
       end
     end
   end
 
+  // OWNERS SERVED
+  logic              expander_owner;
+  logic [MSHR_W-1:0] expander_owner_mshr;
+  logic              answer_owner;
+  logic [MSHR_W-1:0] answer_owner_mshr;
+
+  always_comb begin
+    expander_owner = 1'b0;
+    expander_owner_mshr = '0;
+    answer_owner = 1'b0;
+    answer_owner_mshr = '0;
+    for (int mshr = NUM_MSHRS - 1; mshr >= 0; mshr--) begin
+      if (owner_q[mshr] && owner_ready_q[mshr]) begin
+        if (owner_learn_q[mshr]) begin
+          answer_owner = 1'b1;
+          answer_owner_mshr = MSHR_W'(mshr);
+        end else begin
+          expander_owner = 1'b1;
+          expander_owner_mshr = MSHR_W'(mshr);
+        end
+      end
+    end
+  end
+
+  logic expander_free;
+  logic answer_free;
+  logic owner_to_expander;
+  logic owner_to_answer;
+
+  assign owner_to_expander = expander_idle && expander_owner;
+  assign owner_to_answer = answer_idle && answer_owner;
+  assign expander_free = expander_idle && !expander_owner;
+  assign answer_free = answer_idle && !answer_owner;
+
   // DECISION
   logic              is_prefetch;
   logic              is_learn;
-  logic              reader_idle;
+  logic              reader_free;
   logic              can_allocate;
   logic              leave;
   logic              allocate;
@@ -203,11 +255,13 @@ module bs_defect_tags
   logic              wait_fill;
   logic              stay_bad;
   logic              start;
+  logic              start_bad;
+  logic [LINE_W-1:0] start_line;
   logic [LINE_W-1:0] hit_line;
 
   assign is_prefetch = stage_source_q == SOURCE_PREFETCH;
   assign is_learn = stage_source_q == SOURCE_LEARN;
-  assign reader_idle = is_learn ? answer_idle : expander_idle;
+  assign reader_free = is_learn ? answer_free : expander_free;
   assign can_allocate = victim_found && mshr_free;
   assign hit_line = {set, hit_way};
 
@@ -226,19 +280,18 @@ module bs_defect_tags
       leave = 1'b0;
     end else if (stage_bad_q) begin
       start_bad = 1'b1;
-      start_line = stage_line_q;
-      start = reader_idle;
-      leave = reader_idle;
+      start = reader_free;
+      leave = reader_free;
     end else if (stage_waiting_q) begin
       // A good fill makes the line valid, and the lookup hits on it in the next cycle.
       if (fill_done && fill_done_mshr == stage_mshr_q && fill_done_bad) begin
         start_bad = 1'b1;
-        start_line = stage_line_q;
-        start = reader_idle;
-        leave = reader_idle;
-        stay_bad = !reader_idle;
+        start = reader_free;
+        leave = reader_free;
+        stay_bad = !reader_free;
       end
     end else if (is_prefetch) begin
+      // A prefetch never waits: it hits, allocates or is dropped.
       leave = 1'b1;
       if (line_hit) begin
         touch = 1'b1;
@@ -250,13 +303,14 @@ module bs_defect_tags
     end else if (fill_hit) begin
       wait_fill = 1'b1;
     end else if (line_hit) begin
-      if (!(committing && hold_line_q == hit_line) && reader_idle) begin
+      if (!(committing && hold_line_q == hit_line) && reader_free) begin
         start = 1'b1;
         leave = 1'b1;
         touch = 1'b1;
       end
     end else if (can_allocate) begin
       allocate = 1'b1;
+      leave = 1'b1;
       touch = 1'b1;
       touch_way = victim_way;
     end
@@ -265,19 +319,40 @@ module bs_defect_tags
   assign in_ready = !stage_valid_q || leave;
   assign in_empty = !stage_valid_q;
 
-  assign expander_start = start && !is_learn;
-  assign answer_start = start && is_learn;
-  assign start_key = stage_key_q;
-  assign start_tid = stage_tid_q;
+  // UNIT STARTS
+  // Owners of ended fills go first.
+  always_comb begin
+    expander_start = owner_to_expander || (start && !is_learn);
+    expander_bad = start_bad;
+    expander_line = start_line;
+    expander_key = stage_key_q;
+    expander_tid = stage_tid_q;
+    if (owner_to_expander) begin
+      expander_bad = owner_bad_q[expander_owner_mshr];
+      expander_line = mshr_line_q[expander_owner_mshr];
+      expander_key = owner_key_q[expander_owner_mshr];
+      expander_tid = owner_tid_q[expander_owner_mshr];
+    end
+
+    answer_start = owner_to_answer || (start && is_learn);
+    answer_bad = start_bad;
+    answer_line = start_line;
+    answer_key = stage_key_q;
+    if (owner_to_answer) begin
+      answer_bad  = owner_bad_q[answer_owner_mshr];
+      answer_line = mshr_line_q[answer_owner_mshr];
+      answer_key  = owner_key_q[answer_owner_mshr];
+    end
+  end
 
   assign alloc_valid = allocate;
   assign alloc_mshr = free_mshr;
   assign alloc_addr = stage_addr_q;
   assign alloc_line = {set, victim_way};
 
-  // Dropped prefetches count nowhere, a lookup that issued its own read counts once as a miss.
+  // Dropped prefetches count nowhere.
   assign count_miss = allocate;
-  assign count_hit = leave && (is_prefetch ? line_hit || fill_hit : !stage_allocated_q);
+  assign count_hit = leave && !allocate && (!is_prefetch || line_hit || fill_hit);
 
   // STAGE UPDATE
   always_ff @(posedge clk) begin
@@ -285,22 +360,15 @@ module bs_defect_tags
       stage_valid_q <= 1'b0;
       stage_waiting_q <= 1'b0;
       stage_bad_q <= 1'b0;
-      stage_allocated_q <= 1'b0;
     end else if (in_ready) begin
       stage_valid_q <= in_valid;
       stage_waiting_q <= 1'b0;
       stage_bad_q <= 1'b0;
-      stage_allocated_q <= 1'b0;
-    end else begin
-      if (allocate) begin
-        stage_waiting_q <= 1'b1;
-        stage_allocated_q <= 1'b1;
-      end else if (wait_fill) begin
-        stage_waiting_q <= 1'b1;
-      end else if (stage_waiting_q && fill_done && fill_done_mshr == stage_mshr_q) begin
-        stage_waiting_q <= 1'b0;
-        stage_bad_q <= stay_bad;
-      end
+    end else if (wait_fill) begin
+      stage_waiting_q <= 1'b1;
+    end else if (stage_waiting_q && fill_done && fill_done_mshr == stage_mshr_q) begin
+      stage_waiting_q <= 1'b0;
+      stage_bad_q <= stay_bad;
     end
   end
 
@@ -311,12 +379,39 @@ module bs_defect_tags
       stage_tid_q <= in_tid;
       stage_addr_q <= in_addr;
     end
-    if (allocate) begin
-      stage_mshr_q <= free_mshr;
-      stage_line_q <= {set, victim_way};
-    end else if (wait_fill) begin
+    if (wait_fill) begin
       stage_mshr_q <= fill_mshr;
-      stage_line_q <= mshr_line_q[fill_mshr];
+    end
+  end
+
+  // OWNER UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner_q <= '0;
+    end else begin
+      if (owner_to_expander) begin
+        owner_q[expander_owner_mshr] <= 1'b0;
+      end
+      if (owner_to_answer) begin
+        owner_q[answer_owner_mshr] <= 1'b0;
+      end
+      if (allocate) begin
+        owner_q[free_mshr] <= !is_prefetch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_done) begin
+      owner_ready_q[fill_done_mshr] <= 1'b1;
+      owner_bad_q[fill_done_mshr] <= fill_done_bad;
+    end
+    if (allocate) begin
+      owner_learn_q[free_mshr] <= is_learn;
+      owner_ready_q[free_mshr] <= 1'b0;
+      owner_bad_q[free_mshr] <= 1'b0;
+      owner_key_q[free_mshr] <= stage_key_q;
+      owner_tid_q[free_mshr] <= stage_tid_q;
     end
   end
 
@@ -343,7 +438,8 @@ module bs_defect_tags
         mshr_valid_q[free_mshr] <= 1'b1;
       end
 
-      if (answer_start) begin
+      // A dropped entry leaves nothing to protect, so a bad answer holds no line.
+      if (answer_start && !answer_bad) begin
         hold_q <= 1'b1;
       end
 
@@ -365,7 +461,7 @@ module bs_defect_tags
       mshr_line_q[free_mshr] <= {set, victim_way};
     end
     if (answer_start) begin
-      hold_line_q <= start_line;
+      hold_line_q <= answer_line;
     end
   end
 

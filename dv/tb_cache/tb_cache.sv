@@ -136,6 +136,7 @@ module tb_cache;
   } request_t;
 
   request_t    requests[$];
+  bit          slot_waiting[NUM_SLOTS];
   int unsigned requests_taken = 0;
   int unsigned requests_done = 0;
 
@@ -196,7 +197,9 @@ module tb_cache;
       if (request.prefetch) begin
         prefetches_sent++;
       end else begin
-        wait (!lookup_if.slot_live[request.slot]);
+        // A slot sends its next lookup only once the result of the last one has come.
+        wait (!lookup_if.slot_live[request.slot] && !slot_waiting[request.slot]);
+        slot_waiting[request.slot] = 1'b1;
         generation[request.slot]++;
         tid.slot = SLOT_W'(request.slot);
         tid.gen = generation[request.slot];
@@ -255,6 +258,7 @@ module tb_cache;
     if (rst_n && lookup_if.result_valid) begin
       expect_t item;
       int      match;
+      int      found;
       results_seen++;
       if (expected.size() == 0) begin
         fail($sformatf(
@@ -263,7 +267,20 @@ module tb_cache;
              lookup_if.result_tid.gen
              ));
       end else begin
-        item = expected.pop_front();
+        found = -1;
+        foreach (expected[index]) if (expected[index].tid == lookup_if.result_tid) found = index;
+        if (found < 0) begin
+          fail($sformatf(
+               "result tid %0d/%0d matches no lookup",
+               lookup_if.result_tid.slot,
+               lookup_if.result_tid.gen
+               ));
+          item = expected[0];
+        end else begin
+          item = expected[found];
+          expected.delete(found);
+        end
+        slot_waiting[item.tid.slot] = 1'b0;
         if (lookup_if.result_tid != item.tid) begin
           fail($sformatf(
                "result tid %0d/%0d, expected %0d/%0d",
@@ -450,6 +467,7 @@ module tb_cache;
     learn_if.abandon <= 1'b0;
     lookup_if.slot_live <= '0;
     expected.delete();
+    foreach (slot_waiting[slot]) slot_waiting[slot] = 1'b0;
     repeat (cycles) @(posedge clk);
     u_dram.read_log.delete();
     u_dram.error_log.delete();

@@ -218,45 +218,37 @@ module bs_defect_cache_checker
   )))
   else $error("lookup dropped or changed before ready");
 
-  // Results come back in the order the lookups were taken.
-  localparam int unsigned PENDING_DEPTH = 8;
-  tid_t                             pending_tid_q[PENDING_DEPTH];
-  logic [$clog2(PENDING_DEPTH)-1:0] pending_head_q;
-  logic [$clog2(PENDING_DEPTH)-1:0] pending_tail_q;
-  logic [$clog2(PENDING_DEPTH):0]   pending_count_q;
-  logic                             take_lookup;
+  // At most one lookup of a slot is in the cache, and its result carries its tid.
+  logic [NUM_SLOTS-1:0]            outstanding_q;
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] outstanding_gen_q;
+  logic                            take_lookup;
 
   assign take_lookup = lookup_valid && lookup_ready && !lookup_prefetch;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_head_q  <= '0;
-      pending_tail_q  <= '0;
-      pending_count_q <= '0;
+      outstanding_q <= '0;
     end else begin
-      if (take_lookup) begin
-        pending_tid_q[pending_tail_q] <= lookup_tid;
-        pending_tail_q <= pending_tail_q + 1'b1;
-      end
       if (result_valid) begin
-        pending_head_q <= pending_head_q + 1'b1;
+        outstanding_q[result_tid.slot] <= 1'b0;
       end
-      pending_count_q <= pending_count_q + (take_lookup ? 1'b1 : 1'b0) - (result_valid ? 1'b1 : 1'b0);
+      if (take_lookup) begin
+        outstanding_q[lookup_tid.slot] <= 1'b1;
+        outstanding_gen_q[lookup_tid.slot] <= lookup_tid.gen;
+      end
     end
   end
 
-  result_for_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> pending_count_q != '0)
-  else $error("result with no lookup outstanding");
-
-  result_in_order :
+  one_lookup_a_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && pending_count_q != '0 |-> result_tid == pending_tid_q[pending_head_q])
-  else $error("result tid %0d/%0d out of order", result_tid.slot, result_tid.gen);
+      take_lookup |-> 32'(lookup_tid.slot) < NUM_SLOTS && !outstanding_q[lookup_tid.slot])
+  else $error("second lookup of slot %0d before its result", lookup_tid.slot);
 
-  pending_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) pending_count_q <= PENDING_DEPTH)
-  else $error("more lookups outstanding than the checker tracks");
+  result_for_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> 32'(result_tid.slot) < NUM_SLOTS && outstanding_q[result_tid.slot] &&
+      outstanding_gen_q[result_tid.slot] == result_tid.gen)
+  else $error("result %0d/%0d with no such lookup outstanding", result_tid.slot, result_tid.gen);
 
   result_outcome_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
