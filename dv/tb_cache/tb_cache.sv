@@ -143,7 +143,7 @@ module tb_cache;
   task automatic queue_request(request_t request);
     int unsigned ticket = requests_taken++;
     requests.push_back(request);
-    wait (requests_done > ticket);
+    while (!(requests_done > ticket)) @(posedge clk);
   endtask
 
   task automatic prefetch(int unsigned key);
@@ -191,14 +191,14 @@ module tb_cache;
       expect_t item;
       entry_t  entry;
       tid_t    tid;
-      wait (requests.size() != 0);
+      while (!(requests.size() != 0)) @(posedge clk);
       request = requests.pop_front();
       tid = '0;
       if (request.prefetch) begin
         prefetches_sent++;
       end else begin
         // A slot sends its next lookup only once the result of the last one has come.
-        wait (!lookup_if.slot_live[request.slot] && !slot_waiting[request.slot]);
+        while (!(!lookup_if.slot_live[request.slot] && !slot_waiting[request.slot])) @(posedge clk);
         slot_waiting[request.slot] = 1'b1;
         generation[request.slot]++;
         tid.slot = SLOT_W'(request.slot);
@@ -387,7 +387,7 @@ module tb_cache;
     int unsigned ticket = learn_taken++;
     learn_op = LEARN_LOOKUP;
     learn_key = key;
-    wait (learn_done > ticket);
+    while (!(learn_done > ticket)) @(posedge clk);
     outcome = learn_outcome;
     beats = answer_beats;
   endtask
@@ -396,7 +396,7 @@ module tb_cache;
     int unsigned ticket = learn_taken++;
     learn_op = LEARN_COMMIT;
     learn_entry = entry;
-    wait (learn_done > ticket);
+    while (!(learn_done > ticket)) @(posedge clk);
     error = learn_error;
   endtask
 
@@ -405,7 +405,7 @@ module tb_cache;
       int unsigned reset_count;
       entry_t      entry;
       int unsigned read_errors;
-      wait (learn_taken > learn_done);
+      while (!(learn_taken > learn_done)) @(posedge clk);
       reset_count = resets;
       if (learn_op == LEARN_LOOKUP) begin
         entry = table_entry(learn_key);
@@ -416,7 +416,7 @@ module tb_cache;
         learn_if.lookup_key <= key_t'(learn_key[KEY_W-1:0]);
         do @(posedge clk); while (!(learn_if.lookup_ready && rst_n));
         learn_if.lookup_valid <= 1'b0;
-        wait (answer_seen || resets != reset_count);
+        while (!(answer_seen || resets != reset_count)) @(posedge clk);
         learn_outcome = answer;
         if (learn_outcome == ENTRY_PRESENT) begin
           while (beats_seen < ENTRY_BEATS && resets == reset_count) @(posedge clk);
@@ -580,6 +580,11 @@ module tb_cache;
 
     repeat (20) @(posedge clk);
     errors += u_dram.errors;
+    $display("lookups %0d, prefetches %0d, results %0d, DRAM reads %0d, read errors %0d",
+             lookups_sent, prefetches_sent, results_seen, u_dram.read_log.size(),
+             u_dram.read_errors);
+    $display("hits %0d, misses %0d, bad %0d, most reads in flight %0d, interleaved beats %0d",
+             stat_hits, stat_misses, stat_bad, u_dram.max_outstanding, u_dram.interleaves);
     if (expected.size() != 0) fail($sformatf("%0d lookups without a result", expected.size()));
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);

@@ -246,15 +246,16 @@ task automatic test_error();
     addr = table_address(cfg.defect_base, cfg.defect_size_log2, keys[index]);
     u_dram.error_beat_of[addr] = index;
   end
-  // The lookup that waited on the failed fill is told bad, the next one reads the entry again.
-  prefetch(keys[0]);
+  // Two lookups of one entry share its failed fill and are both told bad.
   lookup_expect(0, keys[0], MASK_BAD);
-  lookup(1, keys[0]);
+  lookup_expect(1, keys[0], MASK_BAD);
   for (int index = 1; index < 17; index++) lookup_expect(index % NUM_SLOTS, keys[index], MASK_BAD);
   wait_results();
+  if (u_dram.read_log.size() != 17) fail("a failed fill was read twice");
   // The next read succeeds.
   foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
   wait_results();
+  if (u_dram.read_log.size() != 34) fail("dropped entries kept in the cache");
   addr = table_address(cfg.defect_base, cfg.defect_size_log2, keys[3]);
   u_dram.error_beat_of[addr] = 16;
   keys.push_back(key_in_set(3, keys));
@@ -314,7 +315,7 @@ task automatic test_stale();
   stale_test = 1'b1;
   // The slot leaves mid-expansion, no word is written after that.
   lookup(1, keys[0]);
-  wait (plane_writes[1] >= 50);
+  while (!(plane_writes[1] >= 50)) @(posedge clk);
   @(posedge clk);
   lookup_if.slot_live[1] <= 1'b0;
   @(posedge clk);
@@ -440,7 +441,7 @@ task automatic test_learn();
   fork
     learn_commit(next, error);
     begin
-      wait (learn_if.commit_valid && learn_if.commit_ready);
+      while (!(learn_if.commit_valid && learn_if.commit_ready)) @(posedge clk);
       @(posedge clk);
       lookup_also(2, keys[4], next);
     end
@@ -541,10 +542,10 @@ task automatic test_random();
   int unsigned keys[$];
   int unsigned bad_entries[$];
   int unsigned learner = 0;
-  cfg.defect_size_log2 = 5'd6;
-  u_dram.read_error_pct = 3;
+  cfg.defect_size_log2 = 5'd8;
+  u_dram.read_error_pct = 5;
   accept_current = 1'b1;
-  for (int index = 0; index < 40; index++) begin
+  for (int index = 0; index < 160; index++) begin
     int unsigned key = $urandom() & 32'h3FFF_FFFF;
     keys.push_back(key);
     case ($urandom_range(

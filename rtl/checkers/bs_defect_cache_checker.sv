@@ -101,8 +101,8 @@ module bs_defect_cache_checker
   else $error("cache port active while reset is low");
 
   // AXI HANDSHAKES
-  logic [AXI_ID_W+AXI_ADDR_W+21:0] ar_payload;
-  logic [AXI_ID_W+AXI_ADDR_W+21:0] aw_payload;
+  logic [AXI_ID_W+AXI_ADDR_W+19:0] ar_payload;
+  logic [AXI_ID_W+AXI_ADDR_W+19:0] aw_payload;
   logic [AXI_DATA_W+AXI_STRB_W:0]  w_payload;
   logic [AXI_ID_W+AXI_DATA_W+2:0]  r_payload;
   logic [AXI_ID_W+1:0]             b_payload;
@@ -324,6 +324,10 @@ module bs_defect_cache_checker
   done_after_commit :
   assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> learn_commit_end_q)
   else $error("commit_done before the last commit beat");
+
+  abandon_not_after_commit :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon |-> !learn_commit_end_q)
+  else $error("abandon after the commit beats");
 
   // MISS-STATUS REGISTERS AND LINES
   localparam logic [1:0] LINE_FILLING = 2'd1;
