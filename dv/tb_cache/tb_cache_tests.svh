@@ -54,15 +54,8 @@ task automatic test_pending();
     keys.push_back(key_in_set(index, keys));
     store(keys[index], promoted_entry(keys[index], 20));
   end
-  fork
-    begin
-      foreach (keys[index]) prefetch(keys[index]);
-    end
-    begin
-      repeat (3) @(posedge clk);
-      foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
-    end
-  join
+  foreach (keys[index]) prefetch(keys[index]);
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
   wait_results();
   // Two lookups of one entry while the fill is in flight.
   keys.push_back(key_in_set(7, keys));
@@ -138,7 +131,17 @@ task automatic test_pinned();
   if (expected.size() != 1) fail("the lookup into a pinned set did not wait");
   u_dram.hold_reads = 1'b0;
   wait_results();
-  // The first fill was the least recently used line and was replaced.
+  wait_quiet();
+  // LRU order in another set, filled in key order.
+  keys.delete();
+  for (int index = 0; index < 6; index++) begin
+    keys.push_back(key_in_set(6, keys));
+    store(keys[index], promoted_entry(keys[index], 10));
+  end
+  for (int index = 0; index < 4; index++) prefetch(keys[index]);
+  wait_quiet();
+  lookup(0, keys[4]);
+  wait_results();
   reads = u_dram.read_log.size();
   for (int index = 1; index < 5; index++) lookup(index % NUM_SLOTS, keys[index]);
   wait_results();
