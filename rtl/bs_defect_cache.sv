@@ -91,6 +91,7 @@ module bs_defect_cache
   logic                     hold;
   logic        [LINE_W-1:0] hold_line;
   entry_addr_t              hold_addr;
+  logic                     hold_owned;
   logic                     count_hit;
   logic                     count_miss;
 
@@ -134,6 +135,7 @@ module bs_defect_cache
       .hold             (hold),
       .hold_line        (hold_line),
       .hold_addr        (hold_addr),
+      .hold_owned       (hold_owned),
       .count_hit        (count_hit),
       .count_miss       (count_miss)
   );
@@ -319,7 +321,8 @@ module bs_defect_cache
   // COMMIT AND WRITE-BACK
   logic readers_on_line;
 
-  assign readers_on_line = (expander_pin && expander_pin_line == hold_line) ||
+  // A fill owner that has not started yet counts as a reader.
+  assign readers_on_line = hold_owned || (expander_pin && expander_pin_line == hold_line) ||
       (answer_pin && answer_pin_line == hold_line);
 
   bs_defect_writeback #(

@@ -47,6 +47,7 @@ module bs_defect_tags
     output logic                     hold,
     output logic [       LINE_W-1:0] hold_line,
     output entry_addr_t              hold_addr,
+    output logic                     hold_owned,         // a fill owner still waits on the line
     // statistics
     output logic                     count_hit,
     output logic                     count_miss
@@ -466,6 +467,7 @@ module bs_defect_tags
   end
 
   assign hold = hold_q;
+  assign hold_owned = owner_pinned[hold_line_q];
   assign hold_line = hold_line_q;
   assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
 

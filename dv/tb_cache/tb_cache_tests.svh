@@ -461,6 +461,23 @@ task automatic test_learn();
   learn_commit(next, error);
   wait_results();
   if (table_entry(keys[5]) != next) fail("commit after the expander did not reach DRAM");
+  // A fill owner still waiting for the expander holds off the commit of its line.
+  keys.push_back(key_in_set(7, keys));
+  keys.push_back(key_in_set(8, keys));
+  store(keys[6], promoted_entry(keys[6], 64));
+  store(keys[7], promoted_entry(keys[7], 20));
+  lookup(0, keys[6]);
+  wait_results();
+  u_dram.latency_min = 2;
+  u_dram.latency_max = 4;
+  lookup(0, keys[6]);
+  lookup(1, keys[7]);
+  learn_lookup(keys[7], outcome, beats);
+  learner++;
+  next = promoted_entry(keys[7], 40);
+  learn_commit(next, error);
+  wait_results();
+  if (error || table_entry(keys[7]) != next) fail("commit behind a fill owner failed");
   check_statistics(0, 0, learner);
 endtask
 

@@ -72,6 +72,9 @@ module bs_defect_cache_checker
     input logic [              SLOT_W-1:0]          mask_slot,
     input logic [               COL_W-1:0]          mask_addr,
     input logic                                     expander_start,
+    input logic                                     expander_bad,
+    input logic [              LINE_W-1:0]          expander_line,
+    input logic                                     commit_busy,
     input tid_t                                     expander_tid,     // lookup being expanded
     input logic                                     expander_stale,
     // line state, miss-status registers and pins
@@ -383,6 +386,12 @@ module bs_defect_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && hold |-> alloc_line != hold_line)
   else $error("the learner's line replaced");
+
+  no_read_under_commit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expander_start && !expander_bad && hold && commit_busy && !commit_done |->
+      expander_line != hold_line)
+  else $error("expander started on line %0d while it is committed", expander_line);
 
   // M PLANE
   // Every expansion writes columns 0 to 143 in order, and only while its lookup is live.
