@@ -70,9 +70,9 @@ module bs_defect_answer
     end else begin
       case (state_q)
         ST_IDLE: begin
+          issued_q <= '0;
           if (start) begin
-            state_q  <= start_bad ? ST_BAD : ST_HEADER;
-            issued_q <= '0;
+            state_q <= start_bad ? ST_BAD : ST_HEADER;
           end
         end
 

@@ -49,19 +49,28 @@ module bs_defect_cache
     end
   end
 
+  // The masked hash is registered with the key, so only the base add is left for the next stage.
+  // With a zero base the address function gives the index alone.
+  key_t        taken_key;
+  entry_addr_t address_index_q;
+
+  assign taken_key = take_learn ? learn.lookup_key : lookup.lookup_key;
+
   always_ff @(posedge clk) begin
+    if (take_learn || take_sched) begin
+      address_key_q   <= taken_key;
+      address_index_q <= entry_addr('0, cfg.defect_size_log2, taken_key);
+    end
     if (take_learn) begin
       address_source_q <= SOURCE_LEARN;
-      address_key_q <= learn.lookup_key;
       address_tid_q <= '0;
     end else if (take_sched) begin
       address_source_q <= lookup.lookup_prefetch ? SOURCE_PREFETCH : SOURCE_SCHED;
-      address_key_q <= lookup.lookup_key;
       address_tid_q <= lookup.lookup_tid;
     end
   end
 
-  assign table_addr = entry_addr(cfg.defect_base, cfg.defect_size_log2, address_key_q);
+  assign table_addr = entry_addr_t'(cfg.defect_base >> ENTRY_STRIDE_LOG2) + address_index_q;
 
   // TAG STAGE
   logic                     alloc_valid;
@@ -162,7 +171,8 @@ module bs_defect_cache
   );
 
   // WRITE PORT
-  // Fill beats win, the commit offers its beat only when the fill leaves the port free.
+  // Fill beats win, the commit offers its beat only when the fill leaves the port free. The write
+  // is registered, because its address fans out to every macro of the line RAM.
   logic                  fill_write;
   logic [RAM_ADDR_W-1:0] fill_write_addr;
   logic [AXI_DATA_W-1:0] fill_write_data;
@@ -170,13 +180,24 @@ module bs_defect_cache
   logic [RAM_ADDR_W-1:0] commit_write_addr;
   logic [AXI_DATA_W-1:0] commit_write_data;
 
-  assign ram_write = fill_write || commit_write;
-  assign ram_write_addr = fill_write ? fill_write_addr : commit_write_addr;
-  assign ram_write_data = fill_write ? fill_write_data : commit_write_data;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_write <= 1'b0;
+    end else begin
+      ram_write <= fill_write || commit_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_write || commit_write) begin
+      ram_write_addr <= fill_write ? fill_write_addr : commit_write_addr;
+      ram_write_data <= fill_write ? fill_write_data : commit_write_data;
+    end
+  end
 
   // READ PORT
-  // Three readers share the port. Data returns two cycles after the grant, registered, to the
-  // reader that asked.
+  // Three readers share the port. The granted address is registered before the RAM, and the data
+  // returns registered to the reader that asked, three cycles after the grant.
   localparam int unsigned READER_ANSWER = 0;
   localparam int unsigned READER_EXPANDER = 1;
   localparam int unsigned READER_WRITEBACK = 2;
@@ -185,38 +206,45 @@ module bs_defect_cache
   logic [NUM_READERS-1:0]                 read_request;
   logic [NUM_READERS-1:0][RAM_ADDR_W-1:0] read_addr;
   logic [NUM_READERS-1:0]                 read_grant;
+  logic [ RAM_ADDR_W-1:0]                 grant_addr;
+  logic [NUM_READERS-1:0]                 read_granted_q;
   logic [NUM_READERS-1:0]                 read_issued_q;
   logic [NUM_READERS-1:0]                 read_valid_q;
   logic [ AXI_DATA_W-1:0]                 read_data_q;
 
   always_comb begin
     read_grant = '0;
-    ram_read_addr = read_addr[READER_WRITEBACK];
+    grant_addr = read_addr[READER_WRITEBACK];
     for (int reader = NUM_READERS - 1; reader >= 0; reader--) begin
       if (read_request[reader]) begin
         read_grant = NUM_READERS'(1) << reader;
-        ram_read_addr = read_addr[reader];
+        grant_addr = read_addr[reader];
       end
     end
   end
 
-  assign ram_read = |read_grant;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_issued_q <= '0;
-      read_valid_q  <= '0;
+      read_granted_q <= '0;
+      read_issued_q  <= '0;
+      read_valid_q   <= '0;
     end else begin
-      read_issued_q <= read_grant;
-      read_valid_q  <= read_issued_q;
+      read_granted_q <= read_grant;
+      read_issued_q  <= read_granted_q;
+      read_valid_q   <= read_issued_q;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (|read_grant) begin
+      ram_read_addr <= grant_addr;
+    end
     if (|read_issued_q) begin
       read_data_q <= ram_read_data;
     end
   end
+
+  assign ram_read = |read_granted_q;
 
   // FILL
   bs_defect_fill #(

@@ -246,28 +246,41 @@ module bs_defect_fill
   end
 
   // FILL END
-  // The last beat's CRC term lands one cycle after the beat, so the verdict comes a cycle later.
+  // The last beat's CRC term lands one cycle after the beat, the CRC-16 is compared a cycle later
+  // and the verdict is registered before it reaches the tag stage.
+  logic              check_q;
+  logic [MSHR_W-1:0] check_mshr_q;
+  logic              check_bad;
   logic              done_q;
   logic [MSHR_W-1:0] done_mshr_q;
+  logic              done_bad_q;
+
+  assign check_bad = bad_q[check_mshr_q] ||
+      (header_valid_q[check_mshr_q] && crc_q[check_mshr_q] != stored_crc_q[check_mshr_q]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      done_q <= 1'b0;
+      check_q <= 1'b0;
+      done_q  <= 1'b0;
     end else begin
-      done_q <= term_valid_q && term_last_q;
+      check_q <= term_valid_q && term_last_q;
+      done_q  <= check_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (term_valid_q && term_last_q) begin
-      done_mshr_q <= term_mshr_q;
+      check_mshr_q <= term_mshr_q;
+    end
+    if (check_q) begin
+      done_mshr_q <= check_mshr_q;
+      done_bad_q  <= check_bad;
     end
   end
 
   assign done = done_q;
   assign done_mshr = done_mshr_q;
-  assign done_bad = bad_q[done_mshr_q] ||
-      (header_valid_q[done_mshr_q] && crc_q[done_mshr_q] != stored_crc_q[done_mshr_q]);
+  assign done_bad = done_bad_q;
 
   // UNUSED FIELDS
   logic unused_fields;

@@ -67,9 +67,11 @@ module bs_defect_writeback
   // COMMIT
   // R beats keep the write port, so the commit never delays a fill.
   logic commit_take;
+  logic response_q;
+  logic response_error_q;
 
   assign commit_ready = rst_n && hold && (state_q == ST_IDLE || state_q == ST_COMMIT) &&
-      !readers_on_line && !fill_writing;
+      !readers_on_line && !fill_writing && !response_q;
   assign commit_take = commit_valid && commit_ready;
   assign commit_start = commit_take && state_q == ST_IDLE;
   assign commit_busy = state_q != ST_IDLE;
@@ -101,9 +103,24 @@ module bs_defect_writeback
 
   // A response counts only once the whole burst has gone out, any other is dropped.
   assign bready = rst_n;
+  // The response is registered before it reaches the line state.
   assign response = bvalid && bready && bid == '0 && state_q == ST_WRITE && aw_done_q && w_done_q;
-  assign commit_done = response;
-  assign commit_error = response && bresp != AXI_RESP_OKAY;
+  assign commit_done = rst_n && response_q;
+  assign commit_error = rst_n && response_q && response_error_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_q <= 1'b0;
+    end else begin
+      response_q <= response;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (response) begin
+      response_error_q <= bresp != AXI_RESP_OKAY;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

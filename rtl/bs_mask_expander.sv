@@ -99,7 +99,14 @@ module bs_mask_expander
   // LIVENESS
   logic live;
 
-  assign live = slot_live[tid_q.slot] && slot_gen[tid_q.slot] == tid_q.gen;
+  always_comb begin
+    live = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (tid_q.slot == SLOT_W'(slot)) begin
+        live = slot_live[slot] && slot_gen[slot] == tid_q.gen;
+      end
+    end
+  end
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -115,15 +122,16 @@ module bs_mask_expander
     end else begin
       case (state_q)
         ST_IDLE: begin
+          // Counters are cleared while idle, so the start decision only steers the state.
+          outcome_q <= MASK_BAD;
+          issued_q <= '0;
+          received_q <= '0;
+          pointer_q <= '0;
+          column_q <= '0;
+          any_promoted_q <= 1'b0;
+          stale_q <= 1'b0;
           if (start) begin
             state_q <= start_bad ? ST_REPORT : ST_LOAD;
-            outcome_q <= MASK_BAD;
-            issued_q <= '0;
-            received_q <= '0;
-            pointer_q <= '0;
-            column_q <= '0;
-            any_promoted_q <= 1'b0;
-            stale_q <= 1'b0;
           end
         end
 
