@@ -70,7 +70,14 @@ module bs_defect_cache
     end
   end
 
-  assign table_addr = entry_addr_t'(cfg.defect_base >> ENTRY_STRIDE_LOG2) + address_index_q;
+  // The base is a locked register, so a local copy a cycle late is safe and keeps the add short.
+  entry_addr_t table_base_q;
+
+  always_ff @(posedge clk) begin
+    table_base_q <= entry_addr_t'(cfg.defect_base >> ENTRY_STRIDE_LOG2);
+  end
+
+  assign table_addr = table_base_q + address_index_q;
 
   // TAG STAGE
   logic                     alloc_valid;
@@ -80,6 +87,7 @@ module bs_defect_cache
   logic                     fill_done;
   logic        [MSHR_W-1:0] fill_done_mshr;
   logic                     fill_done_bad;
+  logic        [LINE_W-1:0] fill_done_line;
   logic                     expander_idle;
   logic                     expander_pin;
   logic        [LINE_W-1:0] expander_pin_line;
@@ -121,6 +129,7 @@ module bs_defect_cache
       .fill_done        (fill_done),
       .fill_done_mshr   (fill_done_mshr),
       .fill_done_bad    (fill_done_bad),
+      .fill_done_line   (fill_done_line),
       .expander_idle    (expander_idle),
       .expander_pin     (expander_pin),
       .expander_pin_line(expander_pin_line),
@@ -271,7 +280,8 @@ module bs_defect_cache
       .ram_data   (fill_write_data),
       .done       (fill_done),
       .done_mshr  (fill_done_mshr),
-      .done_bad   (fill_done_bad)
+      .done_bad   (fill_done_bad),
+      .done_line  (fill_done_line)
   );
 
   assign axi.arlen = 8'(ENTRY_BEATS - 1);

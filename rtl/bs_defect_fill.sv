@@ -31,7 +31,8 @@ module bs_defect_fill
     // fill end
     output logic                          done,
     output logic [            MSHR_W-1:0] done_mshr,
-    output logic                          done_bad
+    output logic                          done_bad,
+    output logic [            LINE_W-1:0] done_line
 );
 
   localparam int unsigned CRC_W = 16;
@@ -254,6 +255,7 @@ module bs_defect_fill
   logic              done_q;
   logic [MSHR_W-1:0] done_mshr_q;
   logic              done_bad_q;
+  logic [LINE_W-1:0] done_line_q;
 
   assign check_bad = bad_q[check_mshr_q] ||
       (header_valid_q[check_mshr_q] && crc_q[check_mshr_q] != stored_crc_q[check_mshr_q]);
@@ -275,12 +277,14 @@ module bs_defect_fill
     if (check_q) begin
       done_mshr_q <= check_mshr_q;
       done_bad_q  <= check_bad;
+      done_line_q <= line_q[check_mshr_q];
     end
   end
 
   assign done = done_q;
   assign done_mshr = done_mshr_q;
   assign done_bad = done_bad_q;
+  assign done_line = done_line_q;
 
   // UNUSED FIELDS
   logic unused_fields;
@@ -312,47 +316,51 @@ module bs_defect_fill
       if (alloc_valid) begin
         active_q[alloc_mshr] <= 1'b1;
         ar_pending_q[alloc_mshr] <= 1'b1;
-        ar_sent_q[alloc_mshr] <= 1'b0;
-        all_received_q[alloc_mshr] <= 1'b0;
+      end
+    end
+  end
+
+  // Per-register check state is set up again when its fill ends, so an allocation only writes the
+  // address and the line.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        beat_q[mshr] <= '0;
+        bad_q[mshr]  <= 1'b0;
+        crc_q[mshr]  <= CRC_INITIAL;
+      end
+    end else begin
+      if (own_beat) begin
+        beat_q[rid] <= beat_q[rid] + 1'b1;
+      end
+      if (r_valid_q && (r_error_q || (r_beat_q == '0 && header.valid && header_bad) ||
+                        (r_beat_q != '0 && header_valid_q[r_mshr_q] && slots_bad))) begin
+        bad_q[r_mshr_q] <= 1'b1;
+      end
+      if (term_valid_q) begin
+        crc_q[term_mshr_q] <= state_term ^ data_term_q;
+      end
+      if (done_q) begin
+        beat_q[done_mshr_q] <= '0;
+        bad_q[done_mshr_q]  <= 1'b0;
+        crc_q[done_mshr_q]  <= CRC_INITIAL;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (own_beat) begin
-      beat_q[rid] <= beat_q[rid] + 1'b1;
-    end
-
     if (r_valid_q) begin
-      if (r_error_q) begin
-        bad_q[r_mshr_q] <= 1'b1;
-      end
       if (r_beat_q == '0) begin
         header_valid_q[r_mshr_q] <= header.valid;
         count_q[r_mshr_q] <= header.count;
         stored_crc_q[r_mshr_q] <= header.crc;
-        if (header.valid && header_bad) begin
-          bad_q[r_mshr_q] <= 1'b1;
-        end
       end else begin
         last_position_q[r_mshr_q] <= slot_beat[SLOTS_PER_BEAT-1].position;
-        if (header_valid_q[r_mshr_q] && slots_bad) begin
-          bad_q[r_mshr_q] <= 1'b1;
-        end
       end
     end
-
-    if (term_valid_q) begin
-      crc_q[term_mshr_q] <= state_term ^ data_term_q;
-    end
-
     if (alloc_valid) begin
       addr_q[alloc_mshr] <= alloc_addr;
       line_q[alloc_mshr] <= alloc_line;
-      beat_q[alloc_mshr] <= '0;
-      bad_q[alloc_mshr] <= 1'b0;
-      header_valid_q[alloc_mshr] <= 1'b0;
-      crc_q[alloc_mshr] <= CRC_INITIAL;
     end
   end
 

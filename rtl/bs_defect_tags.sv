@@ -21,6 +21,7 @@ module bs_defect_tags
     input  logic                     fill_done,
     input  logic [       MSHR_W-1:0] fill_done_mshr,
     input  logic                     fill_done_bad,
+    input  logic [       LINE_W-1:0] fill_done_line,
     // mask expander
     input  logic                     expander_idle,
     input  logic                     expander_pin,
@@ -96,6 +97,17 @@ module bs_defect_tags
   key_t        [NUM_MSHRS-1:0]              owner_key_q;
   tid_t        [NUM_MSHRS-1:0]              owner_tid_q;
 
+  // The abandon is registered, because it arrives late from the learner.
+  logic abandon_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abandon_q <= 1'b0;
+    end else begin
+      abandon_q <= abandon;
+    end
+  end
+
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
   line_state_e [NUM_LINES-1:0]              line_state_event;
@@ -110,12 +122,12 @@ module bs_defect_tags
     mshr_valid_event = mshr_valid_q;
     if (fill_done) begin
       mshr_valid_event[fill_done_mshr] = 1'b0;
-      line_state_event[mshr_line_q[fill_done_mshr]] = fill_done_bad ? LINE_INVALID : LINE_VALID;
+      line_state_event[fill_done_line] = fill_done_bad ? LINE_INVALID : LINE_VALID;
     end
     if (commit_done && commit_error) begin
       line_state_event[hold_line_q] = LINE_INVALID;
     end
-    hold_event = hold_q && !abandon && !commit_done;
+    hold_event = hold_q && !abandon_q && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
 
     owner_pinned = '0;
