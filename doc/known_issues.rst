@@ -27,6 +27,7 @@ Verification weaknesses
 - The DRAM slave model's read and write paths have not been exercised, because the port is idle.
 - The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
+- The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
 
 Design weaknesses
 -----------------
@@ -35,3 +36,4 @@ Design weaknesses
 
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
+- The defect-map cache writes an entry back at about one beat every four cycles, because each beat is read from the line RAM only when the previous one has left. The expander also reads all 17 beats of an absent entry before it reports MASK_NONE.

@@ -16,6 +16,8 @@ Testbenches
      - both RAM wrappers at ten shapes, against a shadow array
    * - ``tb_decoder``
      - ``bs_ldpc_decoder`` with the mapper, against the bit-exact decoder model (``dv/model/bs_dec_model_pkg.sv``), frame by frame: success, iteration count, and X on success, plus the syndrome of X on every declared success
+   * - ``tb_cache``
+     - ``bs_defect_cache`` alone, with a scheduler and learner driver, an M-plane sink and an AXI4 DRAM slave (random latency, backpressure on all five channels, interleaved read data, error responses, a memory image). Expected results come from a transaction model of the entry format (``dv/tb_cache/tb_cache_pkg.sv``): entry encode, CRC-16 in software, lookup outcome and expected M plane.
    * - ``tb_top``
      - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
 
@@ -104,6 +106,40 @@ Top-level tests
      - back-to-back hard jobs at 10 iterations with early termination off, cycles a codeword against 6,547
 
 Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, the completion entry equals the status beat, and the DRAM port stays idle.
+
+Defect-map cache tests
+----------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Purpose
+   * - ``cache_hit``, ``cache_miss``
+     - entries read once and then hit, a cleared table, an invalid header, another key, no promoted slot, thresholds 0 and 15
+   * - ``cache_pending``
+     - lookups behind a prefetch of the same entry, two lookups of one entry on one DRAM read
+   * - ``cache_inflight``
+     - eight reads in flight with interleaved data, a lookup waiting for a register and a prefetch dropped
+   * - ``cache_pinned``
+     - every way of a set pinned by fills (prefetch dropped, lookup waits), then LRU replacement order
+   * - ``cache_corrupt``, ``cache_error``
+     - a flipped bit in each of the 17 beats, bad count, positions out of order or out of range, next column out of range, an error response on each beat, all counted in ``DEFECT_BAD`` and read again later
+   * - ``cache_full64``
+     - 64-slot entries with shared columns and both ends of the codeword
+   * - ``cache_stale``
+     - ``slot_live`` dropped mid-expansion and a generation change before the fill ends
+   * - ``cache_sizes``
+     - table sizes 0 to 22 with a base that wraps, every AR address checked
+   * - ``cache_learn``, ``cache_race``
+     - learner lookup, commit, abandon and write error, lookups during a write-back, a commit behind the expander and behind a fill owner, prefetches racing the learner's line in its set
+   * - ``cache_reset``
+     - reset with reads and a write in flight, stray R and B after it, a lookup in the first cycle after reset
+   * - ``cache_random``
+     - a random mix of lookups, prefetches and learner transactions with corrupt entries and error responses, on fixed seeds and from a random start state
+
+Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants and every M-plane write.
 
 Targets
 -------
