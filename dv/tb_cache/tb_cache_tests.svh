@@ -268,7 +268,23 @@ task automatic test_error();
   learn_lookup(keys[$], outcome, beats);
   if (outcome != ENTRY_BAD) fail("learner lookup after an error response not bad");
   learn_abandon();
-  check_statistics(0, 18, 1);
+  // A lookup that waited on a failed fill keeps its verdict while the expander is busy.
+  keys.push_back(key_in_set(4, keys));
+  store(keys[$], promoted_entry(keys[$], 64));
+  lookup(0, keys[$]);
+  wait_results();
+  keys.push_back(key_in_set(5, keys));
+  store(keys[$], promoted_entry(keys[$], 4));
+  addr = table_address(cfg.defect_base, cfg.defect_size_log2, keys[$]);
+  u_dram.error_beat_of[addr] = 2;
+  u_dram.latency_min = 1;
+  u_dram.latency_max = 2;
+  u_dram.r_gap_pct = 0;
+  lookup(0, keys[$-1]);
+  prefetch(keys[$]);
+  lookup_expect(1, keys[$], MASK_BAD);
+  wait_results();
+  check_statistics(0, 19, 1);
 endtask
 
 // A full entry, with promoted slots sharing columns and both ends of the codeword.
