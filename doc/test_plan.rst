@@ -14,10 +14,10 @@ Testbenches
      - Scope
    * - ``tb_ram``
      - both RAM wrappers at ten shapes, against a shadow array
-   * - ``tb_decoder``
-     - ``bs_ldpc_decoder`` with the mapper, against the bit-exact decoder model (``dv/model/bs_dec_model_pkg.sv``), frame by frame: success, iteration count, and X on success, plus the syndrome of X on every declared success
    * - ``tb_cache``
      - ``bs_defect_cache`` alone, with a scheduler and learner driver, an M-plane sink and an AXI4 DRAM slave (random latency, backpressure on all five channels, interleaved read data, error responses, a memory image). Expected results come from a transaction model of the entry format (``dv/tb_cache/tb_cache_pkg.sv``): entry encode, CRC-16 in software, lookup outcome and expected M plane.
+   * - ``tb_decoder``
+     - ``bs_ldpc_decoder`` with the mapper, against the bit-exact decoder model (``dv/model/bs_dec_model_pkg.sv``), frame by frame: success, iteration count, and X on success, plus the syndrome of X on every declared success
    * - ``tb_top``
      - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
 
