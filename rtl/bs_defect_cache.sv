@@ -39,12 +39,27 @@ module bs_defect_cache
   assign take_learn = learn.lookup_valid && learn.lookup_ready;
   assign take_sched = lookup.lookup_valid && lookup.lookup_ready;
 
+  // A scheduler lookup whose slot is no longer live is dropped here too.
+  logic address_stale;
+  logic address_live;
+
+  always_comb begin
+    address_live = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (address_tid_q.slot == SLOT_W'(slot)) begin
+        address_live = lookup.slot_live[slot] && lookup.slot_gen[slot] == address_tid_q.gen;
+      end
+    end
+  end
+
+  assign address_stale = address_source_q == SOURCE_SCHED && !address_live;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       address_valid_q <= 1'b0;
     end else if (take_learn || take_sched) begin
       address_valid_q <= 1'b1;
-    end else if (tag_ready) begin
+    end else if (tag_ready || address_stale) begin
       address_valid_q <= 1'b0;
     end
   end
@@ -115,13 +130,15 @@ module bs_defect_cache
   bs_defect_tags u_tags (
       .clk              (clk),
       .rst_n            (rst_n),
-      .in_valid         (address_valid_q),
+      .in_valid         (address_valid_q && !address_stale),
       .in_ready         (tag_ready),
       .in_empty         (tag_empty),
       .in_source        (address_source_q),
       .in_key           (address_key_q),
       .in_tid           (address_tid_q),
       .in_addr          (table_addr),
+      .slot_live        (lookup.slot_live),
+      .slot_gen         (lookup.slot_gen),
       .alloc_valid      (alloc_valid),
       .alloc_mshr       (alloc_mshr),
       .alloc_addr       (alloc_addr),

@@ -13,6 +13,9 @@ module bs_defect_tags
     input  key_t                     in_key,
     input  tid_t                     in_tid,
     input  entry_addr_t              in_addr,
+    // live lookups of the scheduler
+    input  logic [    NUM_SLOTS-1:0] slot_live,
+    input  logic [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen,
     // miss-status registers
     output logic                     alloc_valid,
     output logic [       MSHR_W-1:0] alloc_mshr,
@@ -108,6 +111,28 @@ module bs_defect_tags
     end
   end
 
+  // LIVENESS
+  // A scheduler lookup is dropped wherever it waits once its slot is no longer live.
+  function automatic logic is_live(tid_t tid, logic [NUM_SLOTS-1:0] live,
+                                   logic [NUM_SLOTS-1:0][GEN_W-1:0] gen);
+    logic result;
+    result = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (tid.slot == SLOT_W'(slot)) begin
+        result = live[slot] && gen[slot] == tid.gen;
+      end
+    end
+    return result;
+  endfunction
+
+  logic [NUM_MSHRS-1:0] owner_live;
+
+  always_comb begin
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      owner_live[mshr] = owner_learn_q[mshr] || is_live(owner_tid_q[mshr], slot_live, slot_gen);
+    end
+  end
+
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
   line_state_e [NUM_LINES-1:0]              line_state_event;
@@ -132,7 +157,7 @@ module bs_defect_tags
 
     owner_pinned = '0;
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      if (owner_q[mshr] && owner_ready_q[mshr] && !owner_bad_q[mshr]) begin
+      if (owner_q[mshr] && owner_live[mshr] && owner_ready_q[mshr] && !owner_bad_q[mshr]) begin
         owner_pinned[mshr_line_q[mshr]] = 1'b1;
       end
     end
@@ -234,7 +259,7 @@ module bs_defect_tags
     answer_owner = 1'b0;
     answer_owner_mshr = '0;
     for (int mshr = NUM_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (owner_q[mshr] && owner_ready_q[mshr]) begin
+      if (owner_q[mshr] && owner_live[mshr] && owner_ready_q[mshr]) begin
         if (owner_learn_q[mshr]) begin
           answer_owner = 1'b1;
           answer_owner_mshr = MSHR_W'(mshr);
@@ -272,8 +297,11 @@ module bs_defect_tags
   logic [LINE_W-1:0] start_line;
   logic [LINE_W-1:0] hit_line;
 
+  logic stage_stale;
+
   assign is_prefetch = stage_source_q == SOURCE_PREFETCH;
   assign is_learn = stage_source_q == SOURCE_LEARN;
+  assign stage_stale = !is_prefetch && !is_learn && !is_live(stage_tid_q, slot_live, slot_gen);
   assign reader_free = is_learn ? answer_free : expander_free;
   assign can_allocate = victim_found && mshr_free;
   assign hit_line = {set, hit_way};
@@ -291,6 +319,8 @@ module bs_defect_tags
 
     if (!stage_valid_q) begin
       leave = 1'b0;
+    end else if (stage_stale) begin
+      leave = 1'b1;
     end else if (stage_bad_q) begin
       start_bad = 1'b1;
       start = reader_free;
@@ -365,7 +395,7 @@ module bs_defect_tags
 
   // Dropped prefetches count nowhere.
   assign count_miss = allocate;
-  assign count_hit = leave && !allocate && (!is_prefetch || line_hit || fill_hit);
+  assign count_hit = leave && !allocate && !stage_stale && (!is_prefetch || line_hit || fill_hit);
 
   // STAGE UPDATE
   always_ff @(posedge clk) begin
@@ -402,6 +432,7 @@ module bs_defect_tags
     if (!rst_n) begin
       owner_q <= '0;
     end else begin
+      owner_q <= owner_q & owner_live;
       if (owner_to_expander) begin
         owner_q[expander_owner_mshr] <= 1'b0;
       end

@@ -142,14 +142,17 @@ module bs_mask_expander
           if (read_valid) begin
             received_q <= received_q + 1'b1;
           end
+          // Reads are never cut short, so a lookup that went stale leaves only after its last beat.
           if (load_last) begin
-            state_q <= header_match_q ? ST_EXPAND : ST_REPORT;
+            state_q <= (stale_q || !live) ? ST_IDLE : header_match_q ? ST_EXPAND : ST_REPORT;
             outcome_q <= MASK_NONE;
           end
         end
 
         ST_EXPAND: begin
-          if (absorb) begin
+          if (!live) begin
+            state_q <= ST_IDLE;
+          end else if (absorb) begin
             pointer_q <= pointer_q + 1'b1;
             any_promoted_q <= any_promoted_q || slot_promoted;
           end else begin
@@ -161,7 +164,7 @@ module bs_mask_expander
         end
 
         ST_FLUSH: begin
-          state_q <= ST_REPORT;
+          state_q <= live ? ST_REPORT : ST_IDLE;
           outcome_q <= any_promoted_q ? MASK_BUILT : MASK_NONE;
         end
 
@@ -248,7 +251,8 @@ module bs_mask_expander
   assign mask_word = out_word_q;
 
   // RESULT
-  assign result_valid = rst_n && state_q == ST_REPORT;
+  // A stale lookup reports nothing.
+  assign result_valid = rst_n && state_q == ST_REPORT && live && !stale_q;
   assign result_tid = tid_q;
   assign result_outcome = outcome_q;
 

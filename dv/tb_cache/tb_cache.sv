@@ -319,6 +319,19 @@ module tb_cache;
     end
   end
 
+  // The slot's job leaves: its lookup goes stale and must give no result.
+  task automatic leave_slot(int unsigned slot);
+    lookup_if.slot_live[slot] <= 1'b0;
+    foreach (expected[index]) begin
+      if (expected[index].tid.slot == SLOT_W'(slot)) begin
+        expected.delete(index);
+        break;
+      end
+    end
+    slot_waiting[slot] = 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic wait_results();
     int unsigned guard = 0;
     while (expected.size() != 0 || lookup_if.lookup_valid) begin

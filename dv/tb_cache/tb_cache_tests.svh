@@ -327,34 +327,40 @@ endtask
 task automatic test_stale();
   int unsigned keys[$];
   int unsigned writes;
-  for (int index = 0; index < 4; index++) begin
+  for (int index = 0; index < 6; index++) begin
     keys.push_back(key_in_set(index, keys));
     store(keys[index], promoted_entry(keys[index], 40));
   end
   stale_test = 1'b1;
-  // The slot leaves mid-expansion, no word is written after that.
+  // The slot leaves mid-expansion: no word after that and no result.
   lookup(1, keys[0]);
   while (!(plane_writes[1] >= 50)) @(posedge clk);
-  @(posedge clk);
-  lookup_if.slot_live[1] <= 1'b0;
+  leave_slot(1);
   @(posedge clk);
   writes = plane_writes[1];
-  wait_results();
+  repeat (300) @(posedge clk);
   if (plane_writes[1] != writes) fail("M plane written after the slot went stale");
-  // The slot's generation moves on before the fill ends, nothing is written.
+  // The slot leaves while its own fill is in flight.
   u_dram.latency_min = 60;
   u_dram.latency_max = 60;
   lookup(2, keys[1]);
   repeat (20) @(posedge clk);
-  lookup_if.slot_gen[2] <= lookup_if.slot_gen[2] + 1'b1;
-  wait_results();
-  if (plane_writes[2] != 0) fail("M plane written for an old generation");
-  // Live again for the next lookup of the same slot.
+  leave_slot(2);
+  // The slot leaves while its lookup waits on a prefetch's fill.
+  prefetch(keys[2]);
+  lookup(0, keys[2]);
+  repeat (20) @(posedge clk);
+  leave_slot(0);
+  wait_quiet();
+  repeat (100) @(posedge clk);
+  if (plane_writes[2] != 0 || plane_writes[0] != 0) fail("M plane written for a stale lookup");
+  // Live again for the next lookups of the same slots.
   stale_test = 1'b0;
-  lookup(2, keys[2]);
+  lookup(2, keys[1]);
+  lookup(0, keys[2]);
   lookup(1, keys[3]);
   wait_results();
-  check_statistics(0, 0);
+  check_statistics(1, 0);
 endtask
 
 // TABLE SIZES

@@ -213,15 +213,17 @@ module bs_defect_cache_checker
   else $error("WLAST not on beat 16");
 
   // SCHEDULER LOOKUPS
+  // A prefetch that the address stage cannot take in its cycle is dropped by the scheduler.
   lookup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup_ready |=> !rst_n ||
+      lookup_valid && !lookup_ready && !lookup_prefetch |=> !rst_n ||
       (lookup_valid && $stable(
       {lookup_key, lookup_prefetch, lookup_tid}
   )))
   else $error("lookup dropped or changed before ready");
 
-  // At most one lookup of a slot is in the cache, and its result carries its tid.
+  // A slot has at most one live lookup. Its result comes while the slot is live, and once the slot
+  // is not live the lookup is dropped with no result.
   logic [NUM_SLOTS-1:0]            outstanding_q;
   logic [NUM_SLOTS-1:0][GEN_W-1:0] outstanding_gen_q;
   logic                            take_lookup;
@@ -232,6 +234,7 @@ module bs_defect_cache_checker
     if (!rst_n) begin
       outstanding_q <= '0;
     end else begin
+      outstanding_q <= outstanding_q & slot_live;
       if (result_valid) begin
         outstanding_q[result_tid.slot] <= 1'b0;
       end
@@ -252,6 +255,11 @@ module bs_defect_cache_checker
       result_valid |-> 32'(result_tid.slot) < NUM_SLOTS && outstanding_q[result_tid.slot] &&
       outstanding_gen_q[result_tid.slot] == result_tid.gen)
   else $error("result %0d/%0d with no such lookup outstanding", result_tid.slot, result_tid.gen);
+
+  result_only_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid |-> slot_live[result_tid.slot] && slot_gen[result_tid.slot] == result_tid.gen)
+  else $error("result %0d/%0d for a stale lookup", result_tid.slot, result_tid.gen);
 
   result_outcome_legal :
   assert property (@(posedge clk) disable iff (!rst_n)
