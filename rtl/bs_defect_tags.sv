@@ -57,9 +57,13 @@ module bs_defect_tags
     output logic                     count_miss
 );
 
+  localparam logic [1:0] SOURCE_SCHED = 2'd0;
   localparam logic [1:0] SOURCE_PREFETCH = 2'd1;
   localparam logic [1:0] SOURCE_LEARN = 2'd2;
   localparam int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS;
+  localparam int unsigned NUM_CLIENTS = NUM_SLOTS + 1;  // the slots, then the learner
+  localparam int unsigned CLIENT_LEARN = NUM_SLOTS;
+  localparam int unsigned CLIENT_W = $clog2(NUM_CLIENTS);
 
   typedef enum logic [1:0] {
     LINE_INVALID,
@@ -86,19 +90,22 @@ module bs_defect_tags
   key_t                                     stage_key_q;
   tid_t                                     stage_tid_q;
   entry_addr_t                              stage_addr_q;
-  logic                                     stage_waiting_q;  // on the fill of stage_mshr_q
-  logic                                     stage_bad_q;  // that fill was dropped
-  logic        [MSHR_W-1:0]                 stage_mshr_q;
 
-  // MISS OWNERS
-  // A lookup that misses leaves the tag stage at once. Its register keeps it as the owner, and
-  // after the fill the owner goes to the expander or answer stream ahead of a tag-stage hit.
-  logic        [NUM_MSHRS-1:0]              owner_q;
-  logic        [NUM_MSHRS-1:0]              owner_learn_q;
-  logic        [NUM_MSHRS-1:0]              owner_ready_q;  // fill ended
-  logic        [NUM_MSHRS-1:0]              owner_bad_q;
-  key_t        [NUM_MSHRS-1:0]              owner_key_q;
-  tid_t        [NUM_MSHRS-1:0]              owner_tid_q;
+  // JOINED LOOKUPS
+  // A lookup that misses or finds its entry in a fill or a write-back leaves the tag stage and
+  // waits here, one entry a client, because a slot and the learner each have at most one lookup in
+  // the cache. When its transaction ends it goes to the expander or answer stream ahead of a
+  // tag-stage hit. One that joined a write-back with an error response goes back to the tag stage.
+  logic        [NUM_CLIENTS-1:0]              join_q;
+  logic        [NUM_CLIENTS-1:0]              join_write_q;  // joined the write-back
+  logic        [NUM_CLIENTS-1:0]              join_ready_q;  // transaction ended
+  logic        [NUM_CLIENTS-1:0]              join_bad_q;
+  logic        [NUM_CLIENTS-1:0]              join_retry_q;  // write-back failed, look up again
+  logic        [NUM_CLIENTS-1:0][MSHR_W-1:0]  join_mshr_q;
+  logic        [NUM_CLIENTS-1:0][LINE_W-1:0]  join_line_q;
+  key_t        [NUM_CLIENTS-1:0]              join_key_q;
+  tid_t        [NUM_CLIENTS-1:0]              join_tid_q;
+  entry_addr_t [NUM_CLIENTS-1:0]              join_addr_q;
 
   // The abandon is registered, because it arrives late from the learner.
   logic abandon_q;
@@ -125,11 +132,14 @@ module bs_defect_tags
     return result;
   endfunction
 
-  logic [NUM_MSHRS-1:0] owner_live;
+  logic [NUM_CLIENTS-1:0] join_live;
+  logic [NUM_CLIENTS-1:0] join_waiting;  // live and served after this cycle
 
   always_comb begin
-    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      owner_live[mshr] = owner_learn_q[mshr] || is_live(owner_tid_q[mshr], slot_live, slot_gen);
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      join_live[client] = client == CLIENT_LEARN ||
+          is_live(join_tid_q[client], slot_live, slot_gen);
+      join_waiting[client] = join_q[client] && join_live[client];
     end
   end
 
@@ -139,7 +149,7 @@ module bs_defect_tags
   logic        [NUM_MSHRS-1:0]              mshr_valid_event;
   logic                                     hold_event;
   logic        [NUM_LINES-1:0]              pinned;
-  logic        [NUM_LINES-1:0]              owner_pinned;
+  logic        [NUM_LINES-1:0]              join_pinned;
   logic                                     committing;
 
   always_comb begin
@@ -155,15 +165,20 @@ module bs_defect_tags
     hold_event = hold_q && !abandon_q && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
 
-    owner_pinned = '0;
-    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      if (owner_q[mshr] && owner_live[mshr] && owner_ready_q[mshr] && !owner_bad_q[mshr]) begin
-        owner_pinned[mshr_line_q[mshr]] = 1'b1;
+    // A waiting lookup pins the line it will read, from the end of its fill until it is served.
+    join_pinned = '0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_waiting[client]) begin
+        if (!join_ready_q[client] && !join_write_q[client]) begin
+          join_pinned[mshr_line_q[join_mshr_q[client]]] = 1'b1;
+        end else if (!join_bad_q[client] && !join_retry_q[client]) begin
+          join_pinned[join_line_q[client]] = 1'b1;
+        end
       end
     end
 
     for (int line = 0; line < NUM_LINES; line++) begin
-      pinned[line] = line_state_event[line] == LINE_FILLING || owner_pinned[line] ||
+      pinned[line] = line_state_event[line] == LINE_FILLING || join_pinned[line] ||
           (expander_pin && expander_pin_line == LINE_W'(line)) ||
           (answer_pin && answer_pin_line == LINE_W'(line)) ||
           (hold_event && hold_line_q == LINE_W'(line));
@@ -240,64 +255,64 @@ module bs_defect_tags
     mshr_free = 1'b0;
     free_mshr = '0;
     for (int mshr = NUM_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (!mshr_valid_event[mshr] && !owner_q[mshr]) begin
+      if (!mshr_valid_event[mshr]) begin
         mshr_free = 1'b1;
         free_mshr = MSHR_W'(mshr);
       end
     end
   end
 
-  // OWNERS SERVED
-  logic              expander_owner;
-  logic [MSHR_W-1:0] expander_owner_mshr;
-  logic              answer_owner;
-  logic [MSHR_W-1:0] answer_owner_mshr;
+  // WAITING LOOKUPS SERVED
+  logic                      expander_join;
+  logic [SLOT_W-1:0]         expander_client;
+  logic                      answer_join;
+  logic                      retry_any;
+  logic [SLOT_W-1:0]         retry_client;
 
   always_comb begin
-    expander_owner = 1'b0;
-    expander_owner_mshr = '0;
-    answer_owner = 1'b0;
-    answer_owner_mshr = '0;
-    for (int mshr = NUM_MSHRS - 1; mshr >= 0; mshr--) begin
-      if (owner_q[mshr] && owner_live[mshr] && owner_ready_q[mshr]) begin
-        if (owner_learn_q[mshr]) begin
-          answer_owner = 1'b1;
-          answer_owner_mshr = MSHR_W'(mshr);
+    expander_join = 1'b0;
+    expander_client = '0;
+    retry_any = 1'b0;
+    retry_client = '0;
+    for (int client = NUM_SLOTS - 1; client >= 0; client--) begin
+      if (join_waiting[client] && join_ready_q[client]) begin
+        if (join_retry_q[client]) begin
+          retry_any = 1'b1;
+          retry_client = SLOT_W'(client);
         end else begin
-          expander_owner = 1'b1;
-          expander_owner_mshr = MSHR_W'(mshr);
+          expander_join = 1'b1;
+          expander_client = SLOT_W'(client);
         end
       end
     end
+    answer_join = join_q[CLIENT_LEARN] && join_ready_q[CLIENT_LEARN];
   end
 
   logic expander_free;
   logic answer_free;
-  logic owner_to_expander;
-  logic owner_to_answer;
+  logic join_to_expander;
+  logic join_to_answer;
 
-  assign owner_to_expander = expander_idle && expander_owner;
-  assign owner_to_answer = answer_idle && answer_owner;
-  assign expander_free = expander_idle && !expander_owner;
-  assign answer_free = answer_idle && !answer_owner;
+  assign join_to_expander = expander_idle && expander_join;
+  assign join_to_answer = answer_idle && answer_join;
+  assign expander_free = expander_idle && !expander_join;
+  assign answer_free = answer_idle && !answer_join;
 
   // DECISION
   logic              is_prefetch;
   logic              is_learn;
+  logic              stage_stale;
   logic              reader_free;
   logic              can_allocate;
   logic              leave;
   logic              allocate;
+  logic              park;  // the lookup waits for a transaction
+  logic              park_write;
   logic              touch;
   logic [WAY_W-1:0]  touch_way;
-  logic              wait_fill;
-  logic              stay_bad;
   logic              start;
-  logic              start_bad;
-  logic [LINE_W-1:0] start_line;
   logic [LINE_W-1:0] hit_line;
-
-  logic stage_stale;
+  logic [CLIENT_W-1:0] stage_client;
 
   assign is_prefetch = stage_source_q == SOURCE_PREFETCH;
   assign is_learn = stage_source_q == SOURCE_LEARN;
@@ -305,34 +320,21 @@ module bs_defect_tags
   assign reader_free = is_learn ? answer_free : expander_free;
   assign can_allocate = victim_found && mshr_free;
   assign hit_line = {set, hit_way};
+  assign stage_client = is_learn ? CLIENT_W'(CLIENT_LEARN) : CLIENT_W'(stage_tid_q.slot);
 
   always_comb begin
     leave = 1'b0;
     allocate = 1'b0;
+    park = 1'b0;
+    park_write = 1'b0;
     touch = 1'b0;
     touch_way = hit_way;
-    wait_fill = 1'b0;
-    stay_bad = 1'b0;
     start = 1'b0;
-    start_bad = 1'b0;
-    start_line = hit_line;
 
     if (!stage_valid_q) begin
       leave = 1'b0;
     end else if (stage_stale) begin
       leave = 1'b1;
-    end else if (stage_bad_q) begin
-      start_bad = 1'b1;
-      start = reader_free;
-      leave = reader_free;
-    end else if (stage_waiting_q) begin
-      // A good fill makes the line valid, and the lookup hits on it in the next cycle.
-      if (fill_done && fill_done_mshr == stage_mshr_q && fill_done_bad) begin
-        start_bad = 1'b1;
-        start = reader_free;
-        leave = reader_free;
-        stay_bad = !reader_free;
-      end
     end else if (is_prefetch) begin
       // A prefetch never waits: it hits, allocates or is dropped.
       leave = 1'b1;
@@ -344,47 +346,59 @@ module bs_defect_tags
         touch_way = victim_way;
       end
     end else if (fill_hit) begin
-      wait_fill = 1'b1;
+      park  = 1'b1;
+      leave = 1'b1;
     end else if (line_hit) begin
-      if (!(committing && hold_line_q == hit_line) && reader_free) begin
+      if (committing && hold_line_q == hit_line) begin
+        park = 1'b1;
+        park_write = 1'b1;
+        leave = 1'b1;
+        touch = 1'b1;
+      end else if (reader_free) begin
         start = 1'b1;
         leave = 1'b1;
         touch = 1'b1;
       end
     end else if (can_allocate) begin
       allocate = 1'b1;
+      park = 1'b1;
       leave = 1'b1;
       touch = 1'b1;
       touch_way = victim_way;
     end
   end
 
-  assign in_ready = !stage_valid_q || leave;
-  assign in_empty = !stage_valid_q;
+  // A lookup sent back by a failed write-back takes the tag stage ahead of the address stage.
+  logic stage_load;
+  logic stage_retry;
+
+  assign stage_load = !stage_valid_q || leave;
+  assign stage_retry = stage_load && retry_any;
+  assign in_ready = stage_load && !retry_any;
+  assign in_empty = !stage_valid_q && !retry_any;
 
   // UNIT STARTS
-  // Owners of ended fills go first.
   always_comb begin
-    expander_start = owner_to_expander || (start && !is_learn);
-    expander_bad = start_bad;
-    expander_line = start_line;
+    expander_start = join_to_expander || (start && !is_learn);
+    expander_bad = 1'b0;
+    expander_line = hit_line;
     expander_key = stage_key_q;
     expander_tid = stage_tid_q;
-    if (owner_to_expander) begin
-      expander_bad = owner_bad_q[expander_owner_mshr];
-      expander_line = mshr_line_q[expander_owner_mshr];
-      expander_key = owner_key_q[expander_owner_mshr];
-      expander_tid = owner_tid_q[expander_owner_mshr];
+    if (join_to_expander) begin
+      expander_bad = join_bad_q[expander_client];
+      expander_line = join_line_q[expander_client];
+      expander_key = join_key_q[expander_client];
+      expander_tid = join_tid_q[expander_client];
     end
 
-    answer_start = owner_to_answer || (start && is_learn);
-    answer_bad = start_bad;
-    answer_line = start_line;
+    answer_start = join_to_answer || (start && is_learn);
+    answer_bad = 1'b0;
+    answer_line = hit_line;
     answer_key = stage_key_q;
-    if (owner_to_answer) begin
-      answer_bad  = owner_bad_q[answer_owner_mshr];
-      answer_line = mshr_line_q[answer_owner_mshr];
-      answer_key  = owner_key_q[answer_owner_mshr];
+    if (join_to_answer) begin
+      answer_bad  = join_bad_q[CLIENT_LEARN];
+      answer_line = join_line_q[CLIENT_LEARN];
+      answer_key  = join_key_q[CLIENT_LEARN];
     end
   end
 
@@ -393,7 +407,7 @@ module bs_defect_tags
   assign alloc_addr = stage_addr_q;
   assign alloc_line = {set, victim_way};
 
-  // Dropped prefetches count nowhere.
+  // Dropped prefetches and stale lookups count nowhere.
   assign count_miss = allocate;
   assign count_hit = leave && !allocate && !stage_stale && (!is_prefetch || line_hit || fill_hit);
 
@@ -401,61 +415,70 @@ module bs_defect_tags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
-      stage_waiting_q <= 1'b0;
-      stage_bad_q <= 1'b0;
-    end else if (in_ready) begin
-      stage_valid_q <= in_valid;
-      stage_waiting_q <= 1'b0;
-      stage_bad_q <= 1'b0;
-    end else if (wait_fill) begin
-      stage_waiting_q <= 1'b1;
-    end else if (stage_waiting_q && fill_done && fill_done_mshr == stage_mshr_q) begin
-      stage_waiting_q <= 1'b0;
-      stage_bad_q <= stay_bad;
+    end else if (stage_load) begin
+      stage_valid_q <= in_valid || retry_any;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_ready && in_valid) begin
+    if (stage_retry) begin
+      stage_source_q <= SOURCE_SCHED;
+      stage_key_q <= join_key_q[retry_client];
+      stage_tid_q <= join_tid_q[retry_client];
+      stage_addr_q <= join_addr_q[retry_client];
+    end else if (in_ready && in_valid) begin
       stage_source_q <= in_source;
       stage_key_q <= in_key;
       stage_tid_q <= in_tid;
       stage_addr_q <= in_addr;
     end
-    if (wait_fill) begin
-      stage_mshr_q <= fill_mshr;
-    end
   end
 
-  // OWNER UPDATE
+  // JOIN UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      owner_q <= '0;
+      join_q <= '0;
     end else begin
-      owner_q <= owner_q & owner_live;
-      if (owner_to_expander) begin
-        owner_q[expander_owner_mshr] <= 1'b0;
+      join_q <= join_waiting;
+      if (join_to_expander) begin
+        join_q[expander_client] <= 1'b0;
       end
-      if (owner_to_answer) begin
-        owner_q[answer_owner_mshr] <= 1'b0;
+      if (join_to_answer) begin
+        join_q[CLIENT_LEARN] <= 1'b0;
       end
-      if (allocate) begin
-        owner_q[free_mshr] <= !is_prefetch;
+      if (stage_retry) begin
+        join_q[retry_client] <= 1'b0;
+      end
+      if (park) begin
+        join_q[stage_client] <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fill_done) begin
-      owner_ready_q[fill_done_mshr] <= 1'b1;
-      owner_bad_q[fill_done_mshr] <= fill_done_bad;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_q[client] && !join_ready_q[client]) begin
+        if (!join_write_q[client] && fill_done && join_mshr_q[client] == fill_done_mshr) begin
+          join_ready_q[client] <= 1'b1;
+          join_bad_q[client]   <= fill_done_bad;
+          join_line_q[client]  <= fill_done_line;
+        end
+        if (join_write_q[client] && commit_done) begin
+          join_ready_q[client] <= 1'b1;
+          join_retry_q[client] <= commit_error;
+        end
+      end
     end
-    if (allocate) begin
-      owner_learn_q[free_mshr] <= is_learn;
-      owner_ready_q[free_mshr] <= 1'b0;
-      owner_bad_q[free_mshr] <= 1'b0;
-      owner_key_q[free_mshr] <= stage_key_q;
-      owner_tid_q[free_mshr] <= stage_tid_q;
+    if (park) begin
+      join_write_q[stage_client] <= park_write;
+      join_ready_q[stage_client] <= 1'b0;
+      join_bad_q[stage_client] <= 1'b0;
+      join_retry_q[stage_client] <= 1'b0;
+      join_mshr_q[stage_client] <= allocate ? free_mshr : fill_mshr;
+      join_line_q[stage_client] <= hit_line;
+      join_key_q[stage_client] <= stage_key_q;
+      join_tid_q[stage_client] <= stage_tid_q;
+      join_addr_q[stage_client] <= stage_addr_q;
     end
   end
 
@@ -510,8 +533,18 @@ module bs_defect_tags
   end
 
   assign hold = hold_q;
-  assign hold_owned = owner_pinned[hold_line_q];
   assign hold_line = hold_line_q;
   assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
+
+  // A waiting lookup that has not been served yet counts as a reader of the held line.
+  always_comb begin
+    hold_owned = 1'b0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_waiting[client] && join_ready_q[client] && !join_bad_q[client] &&
+          !join_retry_q[client] && join_line_q[client] == hold_line_q) begin
+        hold_owned = 1'b1;
+      end
+    end
+  end
 
 endmodule

@@ -360,7 +360,7 @@ task automatic test_stale();
   lookup(0, keys[2]);
   lookup(1, keys[3]);
   wait_results();
-  check_statistics(1, 0);
+  check_statistics(0, 0);
 endtask
 
 // TABLE SIZES
@@ -500,6 +500,29 @@ task automatic test_learn();
   learn_commit(next, error);
   wait_results();
   if (error || table_entry(keys[7]) != next) fail("commit behind a fill owner failed");
+  // A lookup that joined a failed write-back looks the entry up again in DRAM.
+  keys.push_back(key_in_set(9, keys));
+  store(keys[8], promoted_entry(keys[8], 12));
+  learn_lookup(keys[8], outcome, beats);
+  learner++;
+  reads = u_dram.read_log.size();
+  u_dram.write_error_next = 1'b1;
+  u_dram.aw_ready_pct = 5;
+  fork
+    learn_commit(promoted_entry(keys[8], 50), error);
+    begin
+      while (!(learn_if.commit_valid && learn_if.commit_ready)) @(posedge clk);
+      @(posedge clk);
+      lookup(2, keys[8]);
+    end
+  join
+  wait_results();
+  u_dram.aw_ready_pct = 60;
+  if (!error) fail("write error not reported");
+  if (u_dram.read_log.size() != reads + 1)
+    fail("the lookup behind a failed write-back read no entry");
+  // That lookup counted a hit when it joined and a miss when it read again.
+  learner++;
   check_statistics(0, 0, learner);
 endtask
 
