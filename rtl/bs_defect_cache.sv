@@ -39,15 +39,31 @@ module bs_defect_cache
   assign take_learn = learn.lookup_valid && learn.lookup_ready;
   assign take_sched = lookup.lookup_valid && lookup.lookup_ready;
 
-  // A scheduler lookup whose slot is no longer live is dropped here too.
-  logic address_stale;
-  logic address_live;
+  // A scheduler lookup whose slot is no longer live is dropped here too. The stages judge on the
+  // live bits of the cycle before, because the bits arrive late. The expander still judges its
+  // writes and its result on the bits of the same cycle.
+  logic [NUM_SLOTS-1:0]            slot_live_q;
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_q;
+  logic                            address_stale;
+  logic                            address_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_live_q <= '0;
+    end else begin
+      slot_live_q <= lookup.slot_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_gen_q <= lookup.slot_gen;
+  end
 
   always_comb begin
     address_live = 1'b0;
     for (int slot = 0; slot < NUM_SLOTS; slot++) begin
       if (address_tid_q.slot == SLOT_W'(slot)) begin
-        address_live = lookup.slot_live[slot] && lookup.slot_gen[slot] == address_tid_q.gen;
+        address_live = slot_live_q[slot] && slot_gen_q[slot] == address_tid_q.gen;
       end
     end
   end
@@ -137,8 +153,8 @@ module bs_defect_cache
       .in_key           (address_key_q),
       .in_tid           (address_tid_q),
       .in_addr          (table_addr),
-      .slot_live        (lookup.slot_live),
-      .slot_gen         (lookup.slot_gen),
+      .slot_live        (slot_live_q),
+      .slot_gen         (slot_gen_q),
       .alloc_valid      (alloc_valid),
       .alloc_mshr       (alloc_mshr),
       .alloc_addr       (alloc_addr),

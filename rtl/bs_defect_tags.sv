@@ -80,7 +80,6 @@ module bs_defect_tags
   rank_t       [CACHE_SETS-1:0][CACHE_WAYS-1:0] rank_q;
   logic        [NUM_MSHRS-1:0]              mshr_valid_q;
   entry_addr_t [NUM_MSHRS-1:0]              mshr_addr_q;
-  logic        [NUM_MSHRS-1:0][LINE_W-1:0]  mshr_line_q;
   logic                                     hold_q;
   logic        [LINE_W-1:0]                 hold_line_q;
 
@@ -165,12 +164,16 @@ module bs_defect_tags
     hold_event = hold_q && !abandon_q && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
 
-    // A waiting lookup pins the line it will read, from the end of its fill until it is served.
+    // A waiting lookup pins the line it will read, from the end of its fill until it is served. A
+    // stale one keeps its pin for the cycle it is dropped in, which keeps liveness off this path.
     join_pinned = '0;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      if (join_waiting[client]) begin
+      if (join_q[client]) begin
+        // While the fill runs its line is pinned as filling, so only its last cycle needs a pin.
         if (!join_ready_q[client] && !join_write_q[client]) begin
-          join_pinned[mshr_line_q[join_mshr_q[client]]] = 1'b1;
+          if (fill_done && !fill_done_bad && join_mshr_q[client] == fill_done_mshr) begin
+            join_pinned[fill_done_line] = 1'b1;
+          end
         end else if (!join_bad_q[client] && !join_retry_q[client]) begin
           join_pinned[join_line_q[client]] = 1'b1;
         end
@@ -220,6 +223,26 @@ module bs_defect_tags
     end
   end
 
+  // LRU ORDER
+  // A use is applied to the order a cycle late, and the order of the stage's set is read through
+  // that pending use, so the victim choice sees every earlier use.
+  logic                                     touch_q;
+  logic        [SET_W-1:0]                  touch_set_q;
+  logic        [WAY_W-1:0]                  touch_way_q;
+  rank_t       [CACHE_WAYS-1:0]             rank_view;
+
+  function automatic rank_t [CACHE_WAYS-1:0] used(rank_t [CACHE_WAYS-1:0] order,
+                                                  logic [WAY_W-1:0] way_used);
+    rank_t [CACHE_WAYS-1:0] result;
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      result[way] = order[way] < order[way_used] ? order[way] + 1'b1 : order[way];
+    end
+    result[way_used] = '0;
+    return result;
+  endfunction
+
+  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_q[set], touch_way_q) : rank_q[set];
+
   // VICTIM AND FREE REGISTER
   // An invalid way goes first, else the least recently used way that is not pinned.
   logic             victim_found;
@@ -244,10 +267,10 @@ module bs_defect_tags
       victim_found = 1'b1;
     end else begin
       for (int way = 0; way < CACHE_WAYS; way++) begin
-        if (!pinned[{set, WAY_W'(way)}] && (!victim_found || rank_q[set][way] > oldest)) begin
+        if (!pinned[{set, WAY_W'(way)}] && (!victim_found || rank_view[way] > oldest)) begin
           victim_found = 1'b1;
           victim_way = WAY_W'(way);
-          oldest = rank_q[set][way];
+          oldest = rank_view[way];
         end
       end
     end
@@ -434,6 +457,21 @@ module bs_defect_tags
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touch_q <= 1'b0;
+    end else begin
+      touch_q <= touch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (touch) begin
+      touch_set_q <= set;
+      touch_way_q <= touch_way;
+    end
+  end
+
   // JOIN UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -510,13 +548,8 @@ module bs_defect_tags
         hold_q <= 1'b1;
       end
 
-      if (touch) begin
-        for (int way = 0; way < CACHE_WAYS; way++) begin
-          if (rank_q[set][way] < rank_q[set][touch_way]) begin
-            rank_q[set][way] <= rank_q[set][way] + 1'b1;
-          end
-        end
-        rank_q[set][touch_way] <= '0;
+      if (touch_q) begin
+        rank_q[touch_set_q] <= used(rank_q[touch_set_q], touch_way_q);
       end
     end
   end
@@ -525,7 +558,6 @@ module bs_defect_tags
     if (allocate) begin
       line_tag_q[{set, victim_way}] <= tag;
       mshr_addr_q[free_mshr] <= stage_addr_q;
-      mshr_line_q[free_mshr] <= {set, victim_way};
     end
     if (answer_start) begin
       hold_line_q <= answer_line;
@@ -540,7 +572,7 @@ module bs_defect_tags
   always_comb begin
     hold_owned = 1'b0;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
-      if (join_waiting[client] && join_ready_q[client] && !join_bad_q[client] &&
+      if (join_q[client] && join_ready_q[client] && !join_bad_q[client] &&
           !join_retry_q[client] && join_line_q[client] == hold_line_q) begin
         hold_owned = 1'b1;
       end
