@@ -129,11 +129,11 @@ Defect-map cache tests
    * - ``cache_full64``
      - 64-slot entries with shared columns and both ends of the codeword
    * - ``cache_stale``
-     - ``slot_live`` dropped mid-expansion and a generation change before the fill ends
+     - ``slot_live`` dropped mid-expansion, during the lookup's own fill and while it waits on a prefetch's fill, each with no M-plane word and no result afterwards
    * - ``cache_sizes``
      - table sizes 0 to 22 with a base that wraps, every AR address checked
    * - ``cache_learn``, ``cache_race``
-     - learner lookup, commit, abandon and write error, lookups during a write-back, a commit behind the expander and behind a fill owner, prefetches racing the learner's line in its set
+     - learner lookup, commit, abandon and write error, lookups that join a write-back (answered with the new entry, or read again after an error response), a commit behind the expander and behind a waiting lookup, prefetches racing the learner's line in its set
    * - ``cache_reset``
      - reset with reads and a write in flight, stray R and B after it, a lookup in the first cycle after reset
    * - ``cache_random``
