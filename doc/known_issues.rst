@@ -26,6 +26,7 @@ Verification weaknesses
 - Statistic saturation is tested by preloading the counters inside the register block, because reaching 2^32-1 by events would take hours. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
 - The DRAM slave model's read and write paths have not been exercised, because the port is idle.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
+- The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
 
 Design weaknesses
 -----------------
@@ -36,3 +37,4 @@ Design weaknesses
 - Only the TLC middle-page 3-bit table was measured under the companded channel entry. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run.
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
+- The defect-map cache writes an entry back at about one beat every four cycles, because each beat is read from the line RAM only when the previous one has left. The expander also reads all 17 beats of an absent entry before it reports MASK_NONE.

@@ -39,29 +39,76 @@ module bs_defect_cache
   assign take_learn = learn.lookup_valid && learn.lookup_ready;
   assign take_sched = lookup.lookup_valid && lookup.lookup_ready;
 
+  // A scheduler lookup whose slot is no longer live is dropped here too. The stages judge on the
+  // live bits of the cycle before, because the bits arrive late. The expander still judges its
+  // writes and its result on the bits of the same cycle.
+  logic [NUM_SLOTS-1:0]            slot_live_q;
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen_q;
+  logic                            address_stale;
+  logic                            address_live;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_live_q <= '0;
+    end else begin
+      slot_live_q <= lookup.slot_live;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    slot_gen_q <= lookup.slot_gen;
+  end
+
+  always_comb begin
+    address_live = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (address_tid_q.slot == SLOT_W'(slot)) begin
+        address_live = slot_live_q[slot] && slot_gen_q[slot] == address_tid_q.gen;
+      end
+    end
+  end
+
+  assign address_stale = address_source_q == SOURCE_SCHED && !address_live;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       address_valid_q <= 1'b0;
     end else if (take_learn || take_sched) begin
       address_valid_q <= 1'b1;
-    end else if (tag_ready) begin
+    end else if (tag_ready || address_stale) begin
       address_valid_q <= 1'b0;
     end
   end
 
+  // The masked hash is registered with the key, so only the base add is left for the next stage.
+  // With a zero base the address function gives the index alone.
+  key_t        taken_key;
+  entry_addr_t address_index_q;
+
+  assign taken_key = take_learn ? learn.lookup_key : lookup.lookup_key;
+
   always_ff @(posedge clk) begin
+    if (take_learn || take_sched) begin
+      address_key_q   <= taken_key;
+      address_index_q <= entry_addr('0, cfg.defect_size_log2, taken_key);
+    end
     if (take_learn) begin
       address_source_q <= SOURCE_LEARN;
-      address_key_q <= learn.lookup_key;
       address_tid_q <= '0;
     end else if (take_sched) begin
       address_source_q <= lookup.lookup_prefetch ? SOURCE_PREFETCH : SOURCE_SCHED;
-      address_key_q <= lookup.lookup_key;
       address_tid_q <= lookup.lookup_tid;
     end
   end
 
-  assign table_addr = entry_addr(cfg.defect_base, cfg.defect_size_log2, address_key_q);
+  // The base is a locked register, so a local copy a cycle late is safe and keeps the add short.
+  entry_addr_t table_base_q;
+
+  always_ff @(posedge clk) begin
+    table_base_q <= entry_addr_t'(cfg.defect_base >> ENTRY_STRIDE_LOG2);
+  end
+
+  assign table_addr = table_base_q + address_index_q;
 
   // TAG STAGE
   logic                     alloc_valid;
@@ -71,36 +118,43 @@ module bs_defect_cache
   logic                     fill_done;
   logic        [MSHR_W-1:0] fill_done_mshr;
   logic                     fill_done_bad;
+  logic        [LINE_W-1:0] fill_done_line;
   logic                     expander_idle;
   logic                     expander_pin;
   logic        [LINE_W-1:0] expander_pin_line;
   logic                     expander_start;
+  logic                     expander_bad;
+  logic        [LINE_W-1:0] expander_line;
+  key_t                     expander_key;
+  tid_t                     expander_tid;
   logic                     answer_idle;
   logic                     answer_pin;
   logic        [LINE_W-1:0] answer_pin_line;
   logic                     answer_start;
-  logic                     start_bad;
-  logic        [LINE_W-1:0] start_line;
-  key_t                     start_key;
-  tid_t                     start_tid;
+  logic                     answer_bad;
+  logic        [LINE_W-1:0] answer_line;
+  key_t                     answer_key;
   logic                     commit_start;
   logic                     commit_busy;
   logic                     hold;
   logic        [LINE_W-1:0] hold_line;
   entry_addr_t              hold_addr;
+  logic                     hold_owned;
   logic                     count_hit;
   logic                     count_miss;
 
   bs_defect_tags u_tags (
       .clk              (clk),
       .rst_n            (rst_n),
-      .in_valid         (address_valid_q),
+      .in_valid         (address_valid_q && !address_stale),
       .in_ready         (tag_ready),
       .in_empty         (tag_empty),
       .in_source        (address_source_q),
       .in_key           (address_key_q),
       .in_tid           (address_tid_q),
       .in_addr          (table_addr),
+      .slot_live        (slot_live_q),
+      .slot_gen         (slot_gen_q),
       .alloc_valid      (alloc_valid),
       .alloc_mshr       (alloc_mshr),
       .alloc_addr       (alloc_addr),
@@ -108,18 +162,22 @@ module bs_defect_cache
       .fill_done        (fill_done),
       .fill_done_mshr   (fill_done_mshr),
       .fill_done_bad    (fill_done_bad),
+      .fill_done_line   (fill_done_line),
       .expander_idle    (expander_idle),
       .expander_pin     (expander_pin),
       .expander_pin_line(expander_pin_line),
       .expander_start   (expander_start),
+      .expander_bad     (expander_bad),
+      .expander_line    (expander_line),
+      .expander_key     (expander_key),
+      .expander_tid     (expander_tid),
       .answer_idle      (answer_idle),
       .answer_pin       (answer_pin),
       .answer_pin_line  (answer_pin_line),
       .answer_start     (answer_start),
-      .start_bad        (start_bad),
-      .start_line       (start_line),
-      .start_key        (start_key),
-      .start_tid        (start_tid),
+      .answer_bad       (answer_bad),
+      .answer_line      (answer_line),
+      .answer_key       (answer_key),
       .abandon          (learn.abandon),
       .commit_start     (commit_start),
       .commit_busy      (commit_busy),
@@ -128,6 +186,7 @@ module bs_defect_cache
       .hold             (hold),
       .hold_line        (hold_line),
       .hold_addr        (hold_addr),
+      .hold_owned       (hold_owned),
       .count_hit        (count_hit),
       .count_miss       (count_miss)
   );
@@ -154,7 +213,8 @@ module bs_defect_cache
   );
 
   // WRITE PORT
-  // Fill beats win, the commit offers its beat only when the fill leaves the port free.
+  // Fill beats win, the commit offers its beat only when the fill leaves the port free. The write
+  // is registered, because its address fans out to every macro of the line RAM.
   logic                  fill_write;
   logic [RAM_ADDR_W-1:0] fill_write_addr;
   logic [AXI_DATA_W-1:0] fill_write_data;
@@ -162,13 +222,24 @@ module bs_defect_cache
   logic [RAM_ADDR_W-1:0] commit_write_addr;
   logic [AXI_DATA_W-1:0] commit_write_data;
 
-  assign ram_write = fill_write || commit_write;
-  assign ram_write_addr = fill_write ? fill_write_addr : commit_write_addr;
-  assign ram_write_data = fill_write ? fill_write_data : commit_write_data;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ram_write <= 1'b0;
+    end else begin
+      ram_write <= fill_write || commit_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_write || commit_write) begin
+      ram_write_addr <= fill_write ? fill_write_addr : commit_write_addr;
+      ram_write_data <= fill_write ? fill_write_data : commit_write_data;
+    end
+  end
 
   // READ PORT
-  // Three readers share the port. Data returns two cycles after the grant, registered, to the
-  // reader that asked.
+  // Three readers share the port. The granted address is registered before the RAM, and the data
+  // returns registered to the reader that asked, three cycles after the grant.
   localparam int unsigned READER_ANSWER = 0;
   localparam int unsigned READER_EXPANDER = 1;
   localparam int unsigned READER_WRITEBACK = 2;
@@ -177,38 +248,45 @@ module bs_defect_cache
   logic [NUM_READERS-1:0]                 read_request;
   logic [NUM_READERS-1:0][RAM_ADDR_W-1:0] read_addr;
   logic [NUM_READERS-1:0]                 read_grant;
+  logic [ RAM_ADDR_W-1:0]                 grant_addr;
+  logic [NUM_READERS-1:0]                 read_granted_q;
   logic [NUM_READERS-1:0]                 read_issued_q;
   logic [NUM_READERS-1:0]                 read_valid_q;
   logic [ AXI_DATA_W-1:0]                 read_data_q;
 
   always_comb begin
     read_grant = '0;
-    ram_read_addr = read_addr[READER_WRITEBACK];
+    grant_addr = read_addr[READER_WRITEBACK];
     for (int reader = NUM_READERS - 1; reader >= 0; reader--) begin
       if (read_request[reader]) begin
         read_grant = NUM_READERS'(1) << reader;
-        ram_read_addr = read_addr[reader];
+        grant_addr = read_addr[reader];
       end
     end
   end
 
-  assign ram_read = |read_grant;
-
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_issued_q <= '0;
-      read_valid_q  <= '0;
+      read_granted_q <= '0;
+      read_issued_q  <= '0;
+      read_valid_q   <= '0;
     end else begin
-      read_issued_q <= read_grant;
-      read_valid_q  <= read_issued_q;
+      read_granted_q <= read_grant;
+      read_issued_q  <= read_granted_q;
+      read_valid_q   <= read_issued_q;
     end
   end
 
   always_ff @(posedge clk) begin
+    if (|read_grant) begin
+      ram_read_addr <= grant_addr;
+    end
     if (|read_issued_q) begin
       read_data_q <= ram_read_data;
     end
   end
+
+  assign ram_read = |read_granted_q;
 
   // FILL
   bs_defect_fill #(
@@ -235,7 +313,8 @@ module bs_defect_cache
       .ram_data   (fill_write_data),
       .done       (fill_done),
       .done_mshr  (fill_done_mshr),
-      .done_bad   (fill_done_bad)
+      .done_bad   (fill_done_bad),
+      .done_line  (fill_done_line)
   );
 
   assign axi.arlen = 8'(ENTRY_BEATS - 1);
@@ -254,10 +333,10 @@ module bs_defect_cache
       .rst_n            (rst_n),
       .promote_threshold(cfg.promote_threshold),
       .start            (expander_start),
-      .start_bad        (start_bad),
-      .start_line       (start_line),
-      .start_key        (start_key),
-      .start_tid        (start_tid),
+      .start_bad        (expander_bad),
+      .start_line       (expander_line),
+      .start_key        (expander_key),
+      .start_tid        (expander_tid),
       .idle             (expander_idle),
       .pin_valid        (expander_pin),
       .pin_line         (expander_pin_line),
@@ -292,9 +371,9 @@ module bs_defect_cache
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (answer_start),
-      .start_bad     (start_bad),
-      .start_line    (start_line),
-      .start_key     (start_key),
+      .start_bad     (answer_bad),
+      .start_line    (answer_line),
+      .start_key     (answer_key),
       .idle          (answer_idle),
       .pin_valid     (answer_pin),
       .pin_line      (answer_pin_line),
@@ -313,7 +392,8 @@ module bs_defect_cache
   // COMMIT AND WRITE-BACK
   logic readers_on_line;
 
-  assign readers_on_line = (expander_pin && expander_pin_line == hold_line) ||
+  // A fill owner that has not started yet counts as a reader.
+  assign readers_on_line = hold_owned || (expander_pin && expander_pin_line == hold_line) ||
       (answer_pin && answer_pin_line == hold_line);
 
   bs_defect_writeback #(

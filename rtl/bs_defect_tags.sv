@@ -13,6 +13,9 @@ module bs_defect_tags
     input  key_t                     in_key,
     input  tid_t                     in_tid,
     input  entry_addr_t              in_addr,
+    // live lookups of the scheduler
+    input  logic [    NUM_SLOTS-1:0] slot_live,
+    input  logic [NUM_SLOTS-1:0][GEN_W-1:0] slot_gen,
     // miss-status registers
     output logic                     alloc_valid,
     output logic [       MSHR_W-1:0] alloc_mshr,
@@ -21,21 +24,24 @@ module bs_defect_tags
     input  logic                     fill_done,
     input  logic [       MSHR_W-1:0] fill_done_mshr,
     input  logic                     fill_done_bad,
+    input  logic [       LINE_W-1:0] fill_done_line,
     // mask expander
     input  logic                     expander_idle,
     input  logic                     expander_pin,
     input  logic [       LINE_W-1:0] expander_pin_line,
     output logic                     expander_start,
+    output logic                     expander_bad,       // report MASK_BAD without a read
+    output logic [       LINE_W-1:0] expander_line,
+    output key_t                     expander_key,
+    output tid_t                     expander_tid,
     // answer stream
     input  logic                     answer_idle,
     input  logic                     answer_pin,
     input  logic [       LINE_W-1:0] answer_pin_line,
     output logic                     answer_start,
-    // start payload, shared by both readers
-    output logic                     start_bad,
-    output logic [       LINE_W-1:0] start_line,
-    output key_t                     start_key,
-    output tid_t                     start_tid,
+    output logic                     answer_bad,         // report ENTRY_BAD without a read
+    output logic [       LINE_W-1:0] answer_line,
+    output key_t                     answer_key,
     // learner hold and commit
     input  logic                     abandon,
     input  logic                     commit_start,
@@ -45,14 +51,19 @@ module bs_defect_tags
     output logic                     hold,
     output logic [       LINE_W-1:0] hold_line,
     output entry_addr_t              hold_addr,
+    output logic                     hold_owned,         // a fill owner still waits on the line
     // statistics
     output logic                     count_hit,
     output logic                     count_miss
 );
 
+  localparam logic [1:0] SOURCE_SCHED = 2'd0;
   localparam logic [1:0] SOURCE_PREFETCH = 2'd1;
   localparam logic [1:0] SOURCE_LEARN = 2'd2;
   localparam int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS;
+  localparam int unsigned NUM_CLIENTS = NUM_SLOTS + 1;  // the slots, then the learner
+  localparam int unsigned CLIENT_LEARN = NUM_SLOTS;
+  localparam int unsigned CLIENT_W = $clog2(NUM_CLIENTS);
 
   typedef enum logic [1:0] {
     LINE_INVALID,
@@ -69,7 +80,6 @@ module bs_defect_tags
   rank_t       [CACHE_SETS-1:0][CACHE_WAYS-1:0] rank_q;
   logic        [NUM_MSHRS-1:0]              mshr_valid_q;
   entry_addr_t [NUM_MSHRS-1:0]              mshr_addr_q;
-  logic        [NUM_MSHRS-1:0][LINE_W-1:0]  mshr_line_q;
   logic                                     hold_q;
   logic        [LINE_W-1:0]                 hold_line_q;
 
@@ -79,11 +89,58 @@ module bs_defect_tags
   key_t                                     stage_key_q;
   tid_t                                     stage_tid_q;
   entry_addr_t                              stage_addr_q;
-  logic                                     stage_waiting_q;  // on the fill of stage_mshr_q
-  logic                                     stage_bad_q;  // that fill was dropped
-  logic        [MSHR_W-1:0]                 stage_mshr_q;
-  logic        [LINE_W-1:0]                 stage_line_q;
-  logic                                     stage_allocated_q;
+
+  // JOINED LOOKUPS
+  // A lookup that misses or finds its entry in a fill or a write-back leaves the tag stage and
+  // waits here, one entry a client, because a slot and the learner each have at most one lookup in
+  // the cache. When its transaction ends it goes to the expander or answer stream ahead of a
+  // tag-stage hit. One that joined a write-back with an error response goes back to the tag stage.
+  logic        [NUM_CLIENTS-1:0]              join_q;
+  logic        [NUM_CLIENTS-1:0]              join_write_q;  // joined the write-back
+  logic        [NUM_CLIENTS-1:0]              join_ready_q;  // transaction ended
+  logic        [NUM_CLIENTS-1:0]              join_bad_q;
+  logic        [NUM_CLIENTS-1:0]              join_retry_q;  // write-back failed, look up again
+  logic        [NUM_CLIENTS-1:0][MSHR_W-1:0]  join_mshr_q;
+  logic        [NUM_CLIENTS-1:0][LINE_W-1:0]  join_line_q;
+  key_t        [NUM_CLIENTS-1:0]              join_key_q;
+  tid_t        [NUM_CLIENTS-1:0]              join_tid_q;
+  entry_addr_t [NUM_CLIENTS-1:0]              join_addr_q;
+
+  // The abandon is registered, because it arrives late from the learner.
+  logic abandon_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      abandon_q <= 1'b0;
+    end else begin
+      abandon_q <= abandon;
+    end
+  end
+
+  // LIVENESS
+  // A scheduler lookup is dropped wherever it waits once its slot is no longer live.
+  function automatic logic is_live(tid_t tid, logic [NUM_SLOTS-1:0] live,
+                                   logic [NUM_SLOTS-1:0][GEN_W-1:0] gen);
+    logic result;
+    result = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (tid.slot == SLOT_W'(slot)) begin
+        result = live[slot] && gen[slot] == tid.gen;
+      end
+    end
+    return result;
+  endfunction
+
+  logic [NUM_CLIENTS-1:0] join_live;
+  logic [NUM_CLIENTS-1:0] join_waiting;  // live and served after this cycle
+
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      join_live[client] = client == CLIENT_LEARN ||
+          is_live(join_tid_q[client], slot_live, slot_gen);
+      join_waiting[client] = join_q[client] && join_live[client];
+    end
+  end
 
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
@@ -91,6 +148,7 @@ module bs_defect_tags
   logic        [NUM_MSHRS-1:0]              mshr_valid_event;
   logic                                     hold_event;
   logic        [NUM_LINES-1:0]              pinned;
+  logic        [NUM_LINES-1:0]              join_pinned;
   logic                                     committing;
 
   always_comb begin
@@ -98,16 +156,32 @@ module bs_defect_tags
     mshr_valid_event = mshr_valid_q;
     if (fill_done) begin
       mshr_valid_event[fill_done_mshr] = 1'b0;
-      line_state_event[mshr_line_q[fill_done_mshr]] = fill_done_bad ? LINE_INVALID : LINE_VALID;
+      line_state_event[fill_done_line] = fill_done_bad ? LINE_INVALID : LINE_VALID;
     end
     if (commit_done && commit_error) begin
       line_state_event[hold_line_q] = LINE_INVALID;
     end
-    hold_event = hold_q && !abandon && !commit_done;
+    hold_event = hold_q && !abandon_q && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
 
+    // A waiting lookup pins the line it will read, from the end of its fill until it is served. A
+    // stale one keeps its pin for the cycle it is dropped in, which keeps liveness off this path.
+    join_pinned = '0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_q[client]) begin
+        // While the fill runs its line is pinned as filling, so only its last cycle needs a pin.
+        if (!join_ready_q[client] && !join_write_q[client]) begin
+          if (fill_done && !fill_done_bad && join_mshr_q[client] == fill_done_mshr) begin
+            join_pinned[fill_done_line] = 1'b1;
+          end
+        end else if (!join_bad_q[client] && !join_retry_q[client]) begin
+          join_pinned[join_line_q[client]] = 1'b1;
+        end
+      end
+    end
+
     for (int line = 0; line < NUM_LINES; line++) begin
-      pinned[line] = line_state_event[line] == LINE_FILLING ||
+      pinned[line] = line_state_event[line] == LINE_FILLING || join_pinned[line] ||
           (expander_pin && expander_pin_line == LINE_W'(line)) ||
           (answer_pin && answer_pin_line == LINE_W'(line)) ||
           (hold_event && hold_line_q == LINE_W'(line));
@@ -149,6 +223,26 @@ module bs_defect_tags
     end
   end
 
+  // LRU ORDER
+  // A use is applied to the order a cycle late, and the order of the stage's set is read through
+  // that pending use, so the victim choice sees every earlier use.
+  logic                                     touch_q;
+  logic        [SET_W-1:0]                  touch_set_q;
+  logic        [WAY_W-1:0]                  touch_way_q;
+  rank_t       [CACHE_WAYS-1:0]             rank_view;
+
+  function automatic rank_t [CACHE_WAYS-1:0] used(rank_t [CACHE_WAYS-1:0] order,
+                                                  logic [WAY_W-1:0] way_used);
+    rank_t [CACHE_WAYS-1:0] result;
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      result[way] = order[way] < order[way_used] ? order[way] + 1'b1 : order[way];
+    end
+    result[way_used] = '0;
+    return result;
+  endfunction
+
+  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_q[set], touch_way_q) : rank_q[set];
+
   // VICTIM AND FREE REGISTER
   // An invalid way goes first, else the least recently used way that is not pinned.
   logic             victim_found;
@@ -173,10 +267,10 @@ module bs_defect_tags
       victim_found = 1'b1;
     end else begin
       for (int way = 0; way < CACHE_WAYS; way++) begin
-        if (!pinned[{set, WAY_W'(way)}] && (!victim_found || rank_q[set][way] > oldest)) begin
+        if (!pinned[{set, WAY_W'(way)}] && (!victim_found || rank_view[way] > oldest)) begin
           victim_found = 1'b1;
           victim_way = WAY_W'(way);
-          oldest = rank_q[set][way];
+          oldest = rank_view[way];
         end
       end
     end
@@ -191,54 +285,81 @@ module bs_defect_tags
     end
   end
 
+  // WAITING LOOKUPS SERVED
+  logic                      expander_join;
+  logic [SLOT_W-1:0]         expander_client;
+  logic                      answer_join;
+  logic                      retry_any;
+  logic [SLOT_W-1:0]         retry_client;
+
+  always_comb begin
+    expander_join = 1'b0;
+    expander_client = '0;
+    retry_any = 1'b0;
+    retry_client = '0;
+    for (int client = NUM_SLOTS - 1; client >= 0; client--) begin
+      if (join_waiting[client] && join_ready_q[client]) begin
+        if (join_retry_q[client]) begin
+          retry_any = 1'b1;
+          retry_client = SLOT_W'(client);
+        end else begin
+          expander_join = 1'b1;
+          expander_client = SLOT_W'(client);
+        end
+      end
+    end
+    answer_join = join_q[CLIENT_LEARN] && join_ready_q[CLIENT_LEARN];
+  end
+
+  logic expander_free;
+  logic answer_free;
+  logic join_to_expander;
+  logic join_to_answer;
+
+  assign join_to_expander = expander_idle && expander_join;
+  assign join_to_answer = answer_idle && answer_join;
+  assign expander_free = expander_idle && !expander_join;
+  assign answer_free = answer_idle && !answer_join;
+
   // DECISION
   logic              is_prefetch;
   logic              is_learn;
-  logic              reader_idle;
+  logic              stage_stale;
+  logic              reader_free;
   logic              can_allocate;
   logic              leave;
   logic              allocate;
+  logic              park;  // the lookup waits for a transaction
+  logic              park_write;
   logic              touch;
   logic [WAY_W-1:0]  touch_way;
-  logic              wait_fill;
-  logic              stay_bad;
   logic              start;
   logic [LINE_W-1:0] hit_line;
+  logic [CLIENT_W-1:0] stage_client;
 
   assign is_prefetch = stage_source_q == SOURCE_PREFETCH;
   assign is_learn = stage_source_q == SOURCE_LEARN;
-  assign reader_idle = is_learn ? answer_idle : expander_idle;
+  assign stage_stale = !is_prefetch && !is_learn && !is_live(stage_tid_q, slot_live, slot_gen);
+  assign reader_free = is_learn ? answer_free : expander_free;
   assign can_allocate = victim_found && mshr_free;
   assign hit_line = {set, hit_way};
+  assign stage_client = is_learn ? CLIENT_W'(CLIENT_LEARN) : CLIENT_W'(stage_tid_q.slot);
 
   always_comb begin
     leave = 1'b0;
     allocate = 1'b0;
+    park = 1'b0;
+    park_write = 1'b0;
     touch = 1'b0;
     touch_way = hit_way;
-    wait_fill = 1'b0;
-    stay_bad = 1'b0;
     start = 1'b0;
-    start_bad = 1'b0;
-    start_line = hit_line;
 
     if (!stage_valid_q) begin
       leave = 1'b0;
-    end else if (stage_bad_q) begin
-      start_bad = 1'b1;
-      start_line = stage_line_q;
-      start = reader_idle;
-      leave = reader_idle;
-    end else if (stage_waiting_q) begin
-      // A good fill makes the line valid, and the lookup hits on it in the next cycle.
-      if (fill_done && fill_done_mshr == stage_mshr_q && fill_done_bad) begin
-        start_bad = 1'b1;
-        start_line = stage_line_q;
-        start = reader_idle;
-        leave = reader_idle;
-        stay_bad = !reader_idle;
-      end
+    end else if (stage_stale) begin
+      leave = 1'b1;
     end else if (is_prefetch) begin
+      // A prefetch never waits: it hits, allocates or is dropped.
       leave = 1'b1;
       if (line_hit) begin
         touch = 1'b1;
@@ -248,75 +369,154 @@ module bs_defect_tags
         touch_way = victim_way;
       end
     end else if (fill_hit) begin
-      wait_fill = 1'b1;
+      park  = 1'b1;
+      leave = 1'b1;
     end else if (line_hit) begin
-      if (!(committing && hold_line_q == hit_line) && reader_idle) begin
+      if (committing && hold_line_q == hit_line) begin
+        park = 1'b1;
+        park_write = 1'b1;
+        leave = 1'b1;
+        touch = 1'b1;
+      end else if (reader_free) begin
         start = 1'b1;
         leave = 1'b1;
         touch = 1'b1;
       end
     end else if (can_allocate) begin
       allocate = 1'b1;
+      park = 1'b1;
+      leave = 1'b1;
       touch = 1'b1;
       touch_way = victim_way;
     end
   end
 
-  assign in_ready = !stage_valid_q || leave;
-  assign in_empty = !stage_valid_q;
+  // A lookup sent back by a failed write-back takes the tag stage ahead of the address stage.
+  logic stage_load;
+  logic stage_retry;
 
-  assign expander_start = start && !is_learn;
-  assign answer_start = start && is_learn;
-  assign start_key = stage_key_q;
-  assign start_tid = stage_tid_q;
+  assign stage_load = !stage_valid_q || leave;
+  assign stage_retry = stage_load && retry_any;
+  assign in_ready = stage_load && !retry_any;
+  assign in_empty = !stage_valid_q && !retry_any;
+
+  // UNIT STARTS
+  always_comb begin
+    expander_start = join_to_expander || (start && !is_learn);
+    expander_bad = 1'b0;
+    expander_line = hit_line;
+    expander_key = stage_key_q;
+    expander_tid = stage_tid_q;
+    if (join_to_expander) begin
+      expander_bad = join_bad_q[expander_client];
+      expander_line = join_line_q[expander_client];
+      expander_key = join_key_q[expander_client];
+      expander_tid = join_tid_q[expander_client];
+    end
+
+    answer_start = join_to_answer || (start && is_learn);
+    answer_bad = 1'b0;
+    answer_line = hit_line;
+    answer_key = stage_key_q;
+    if (join_to_answer) begin
+      answer_bad  = join_bad_q[CLIENT_LEARN];
+      answer_line = join_line_q[CLIENT_LEARN];
+      answer_key  = join_key_q[CLIENT_LEARN];
+    end
+  end
 
   assign alloc_valid = allocate;
   assign alloc_mshr = free_mshr;
   assign alloc_addr = stage_addr_q;
   assign alloc_line = {set, victim_way};
 
-  // Dropped prefetches count nowhere, a lookup that issued its own read counts once as a miss.
+  // Dropped prefetches and stale lookups count nowhere.
   assign count_miss = allocate;
-  assign count_hit = leave && (is_prefetch ? line_hit || fill_hit : !stage_allocated_q);
+  assign count_hit = leave && !allocate && !stage_stale && (!is_prefetch || line_hit || fill_hit);
 
   // STAGE UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
-      stage_waiting_q <= 1'b0;
-      stage_bad_q <= 1'b0;
-      stage_allocated_q <= 1'b0;
-    end else if (in_ready) begin
-      stage_valid_q <= in_valid;
-      stage_waiting_q <= 1'b0;
-      stage_bad_q <= 1'b0;
-      stage_allocated_q <= 1'b0;
-    end else begin
-      if (allocate) begin
-        stage_waiting_q <= 1'b1;
-        stage_allocated_q <= 1'b1;
-      end else if (wait_fill) begin
-        stage_waiting_q <= 1'b1;
-      end else if (stage_waiting_q && fill_done && fill_done_mshr == stage_mshr_q) begin
-        stage_waiting_q <= 1'b0;
-        stage_bad_q <= stay_bad;
-      end
+    end else if (stage_load) begin
+      stage_valid_q <= in_valid || retry_any;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (in_ready && in_valid) begin
+    if (stage_retry) begin
+      stage_source_q <= SOURCE_SCHED;
+      stage_key_q <= join_key_q[retry_client];
+      stage_tid_q <= join_tid_q[retry_client];
+      stage_addr_q <= join_addr_q[retry_client];
+    end else if (in_ready && in_valid) begin
       stage_source_q <= in_source;
       stage_key_q <= in_key;
       stage_tid_q <= in_tid;
       stage_addr_q <= in_addr;
     end
-    if (allocate) begin
-      stage_mshr_q <= free_mshr;
-      stage_line_q <= {set, victim_way};
-    end else if (wait_fill) begin
-      stage_mshr_q <= fill_mshr;
-      stage_line_q <= mshr_line_q[fill_mshr];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touch_q <= 1'b0;
+    end else begin
+      touch_q <= touch;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (touch) begin
+      touch_set_q <= set;
+      touch_way_q <= touch_way;
+    end
+  end
+
+  // JOIN UPDATE
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      join_q <= '0;
+    end else begin
+      join_q <= join_waiting;
+      if (join_to_expander) begin
+        join_q[expander_client] <= 1'b0;
+      end
+      if (join_to_answer) begin
+        join_q[CLIENT_LEARN] <= 1'b0;
+      end
+      if (stage_retry) begin
+        join_q[retry_client] <= 1'b0;
+      end
+      if (park) begin
+        join_q[stage_client] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_q[client] && !join_ready_q[client]) begin
+        if (!join_write_q[client] && fill_done && join_mshr_q[client] == fill_done_mshr) begin
+          join_ready_q[client] <= 1'b1;
+          join_bad_q[client]   <= fill_done_bad;
+          join_line_q[client]  <= fill_done_line;
+        end
+        if (join_write_q[client] && commit_done) begin
+          join_ready_q[client] <= 1'b1;
+          join_retry_q[client] <= commit_error;
+        end
+      end
+    end
+    if (park) begin
+      join_write_q[stage_client] <= park_write;
+      join_ready_q[stage_client] <= 1'b0;
+      join_bad_q[stage_client] <= 1'b0;
+      join_retry_q[stage_client] <= 1'b0;
+      join_mshr_q[stage_client] <= allocate ? free_mshr : fill_mshr;
+      join_line_q[stage_client] <= hit_line;
+      join_key_q[stage_client] <= stage_key_q;
+      join_tid_q[stage_client] <= stage_tid_q;
+      join_addr_q[stage_client] <= stage_addr_q;
     end
   end
 
@@ -343,17 +543,13 @@ module bs_defect_tags
         mshr_valid_q[free_mshr] <= 1'b1;
       end
 
-      if (answer_start) begin
+      // A dropped entry leaves nothing to protect, so a bad answer holds no line.
+      if (answer_start && !answer_bad) begin
         hold_q <= 1'b1;
       end
 
-      if (touch) begin
-        for (int way = 0; way < CACHE_WAYS; way++) begin
-          if (rank_q[set][way] < rank_q[set][touch_way]) begin
-            rank_q[set][way] <= rank_q[set][way] + 1'b1;
-          end
-        end
-        rank_q[set][touch_way] <= '0;
+      if (touch_q) begin
+        rank_q[touch_set_q] <= used(rank_q[touch_set_q], touch_way_q);
       end
     end
   end
@@ -362,15 +558,25 @@ module bs_defect_tags
     if (allocate) begin
       line_tag_q[{set, victim_way}] <= tag;
       mshr_addr_q[free_mshr] <= stage_addr_q;
-      mshr_line_q[free_mshr] <= {set, victim_way};
     end
     if (answer_start) begin
-      hold_line_q <= start_line;
+      hold_line_q <= answer_line;
     end
   end
 
   assign hold = hold_q;
   assign hold_line = hold_line_q;
   assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
+
+  // A waiting lookup that has not been served yet counts as a reader of the held line.
+  always_comb begin
+    hold_owned = 1'b0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_q[client] && join_ready_q[client] && !join_bad_q[client] &&
+          !join_retry_q[client] && join_line_q[client] == hold_line_q) begin
+        hold_owned = 1'b1;
+      end
+    end
+  end
 
 endmodule

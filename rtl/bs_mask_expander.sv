@@ -99,7 +99,14 @@ module bs_mask_expander
   // LIVENESS
   logic live;
 
-  assign live = slot_live[tid_q.slot] && slot_gen[tid_q.slot] == tid_q.gen;
+  always_comb begin
+    live = 1'b0;
+    for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (tid_q.slot == SLOT_W'(slot)) begin
+        live = slot_live[slot] && slot_gen[slot] == tid_q.gen;
+      end
+    end
+  end
 
   // CONTROL
   always_ff @(posedge clk) begin
@@ -115,15 +122,16 @@ module bs_mask_expander
     end else begin
       case (state_q)
         ST_IDLE: begin
+          // Counters are cleared while idle, so the start decision only steers the state.
+          outcome_q <= MASK_BAD;
+          issued_q <= '0;
+          received_q <= '0;
+          pointer_q <= '0;
+          column_q <= '0;
+          any_promoted_q <= 1'b0;
+          stale_q <= 1'b0;
           if (start) begin
             state_q <= start_bad ? ST_REPORT : ST_LOAD;
-            outcome_q <= MASK_BAD;
-            issued_q <= '0;
-            received_q <= '0;
-            pointer_q <= '0;
-            column_q <= '0;
-            any_promoted_q <= 1'b0;
-            stale_q <= 1'b0;
           end
         end
 
@@ -134,14 +142,17 @@ module bs_mask_expander
           if (read_valid) begin
             received_q <= received_q + 1'b1;
           end
+          // Reads are never cut short, so a lookup that went stale leaves only after its last beat.
           if (load_last) begin
-            state_q <= header_match_q ? ST_EXPAND : ST_REPORT;
+            state_q <= (stale_q || !live) ? ST_IDLE : header_match_q ? ST_EXPAND : ST_REPORT;
             outcome_q <= MASK_NONE;
           end
         end
 
         ST_EXPAND: begin
-          if (absorb) begin
+          if (!live) begin
+            state_q <= ST_IDLE;
+          end else if (absorb) begin
             pointer_q <= pointer_q + 1'b1;
             any_promoted_q <= any_promoted_q || slot_promoted;
           end else begin
@@ -153,7 +164,7 @@ module bs_mask_expander
         end
 
         ST_FLUSH: begin
-          state_q <= ST_REPORT;
+          state_q <= live ? ST_REPORT : ST_IDLE;
           outcome_q <= any_promoted_q ? MASK_BUILT : MASK_NONE;
         end
 
@@ -234,13 +245,14 @@ module bs_mask_expander
 
   // Writes stop for good once the lookup is seen stale, and the live test is also applied in the
   // write cycle itself so that a slot freed this cycle is never written.
-  assign mask_en = write_q && live && !stale_q;
+  assign mask_en = rst_n && write_q && live && !stale_q;
   assign mask_slot = tid_q.slot;
   assign mask_addr = write_column_q;
   assign mask_word = out_word_q;
 
   // RESULT
-  assign result_valid = state_q == ST_REPORT;
+  // A stale lookup reports nothing.
+  assign result_valid = rst_n && state_q == ST_REPORT && live && !stale_q;
   assign result_tid = tid_q;
   assign result_outcome = outcome_q;
 
