@@ -59,6 +59,7 @@ help:
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
 	@echo "make mutants-equiv     equivalence proofs of the surviving mutants"
+	@echo "make model             model checks of the defect-map cache protocol, outside CI"
 	@echo "make tool-versions     versions of the EDA tools"
 
 # LINT
@@ -166,8 +167,43 @@ fer: $(FER_DIR)/frames_settings.txt $(CODE_POOL)
 	  --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
 	$(PYTHON) dv/fer/compare.py --dir $(FER_DIR) --exact
 
+# PROTOCOL MODELS
+MODEL_DIR = $(BUILD)/model
+MODELS := defect_messages defect_pipeline
+MODEL_TIMEOUT ?= 300
+RUMUR ?= rumur
+MODEL_CC ?= cc
+
+$(MODEL_DIR)/%.c: dv/protocol/%.m
+	@mkdir -p $(MODEL_DIR)
+	$(RUMUR) --threads $(JOBS) --output $@ $<
+
+$(MODEL_DIR)/%: $(MODEL_DIR)/%.c
+	$(MODEL_CC) -O2 -mcx16 -o $@ $< -lpthread
+
+# Every model runs before the target fails. A verifier that runs out of time fails like one that
+# finds a violation.
+model: $(addprefix $(MODEL_DIR)/,$(MODELS))
+	@status=0; \
+	for name in $(MODELS); do \
+	  echo "model $$name"; \
+	  log=$(MODEL_DIR)/$$name.log; \
+	  start=$$(date +%s); \
+	  if timeout $(MODEL_TIMEOUT) $(MODEL_DIR)/$$name > $$log 2>&1; then rc=0; else rc=$$?; fi; \
+	  echo "model $$name: exit $$rc after $$(( $$(date +%s) - start )) s"; \
+	  if [ $$rc -eq 0 ] && grep -q "No error found" $$log; then \
+	    grep -E "states, .* rules fired" $$log; \
+	  else \
+	    [ $$rc -eq 124 ] && echo "model $$name: no verdict within $(MODEL_TIMEOUT) s" >&2; \
+	    grep -A2 "error trace for" $$log >&2 || true; \
+	    echo "model $$name: failed, see $$log" >&2; \
+	    status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 # NOT BUILT YET
-formal pnr model:
+formal pnr:
 	@echo "make $@: not built yet" >&2
 	@exit 1
 
