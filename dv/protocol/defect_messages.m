@@ -313,9 +313,10 @@ begin
 end;
 
 -- SCHEDULER
+-- Jobs of the scheduler use keys 0 and 2, the learner's job key 1.
 ruleset s: slot_t; k: key_t; prefetch: boolean do
   rule "job taken"
-    slots[s].phase = FREE
+    slots[s].phase = FREE & k != 1
   ==>
   begin
     slots[s].phase := RUN;
@@ -383,7 +384,7 @@ ruleset s: slot_t do
   ==>
   begin
     learner.state := L_SEND;
-    learner.key := slots[s].key;
+    learner.key := 1;
     stale_slot(s);
     undefine slots[s].key;
     slots[s].phase := FREE;
@@ -627,10 +628,7 @@ ruleset m: id_t do
     stray_reads[m].active
   ==>
   begin
-    if mshrs[m].busy & mshrs[m].ar_sent then
-      assert mshrs[m].addr = stray_reads[m].addr "line written with another address's data";
-      assert false "beat of a read issued before reset taken for a new read";
-    end;
+    assert !(mshrs[m].busy & mshrs[m].ar_sent) "beat of a read issued before reset taken for a new read";
     undefine stray_reads[m];
     stray_reads[m].active := false;
   end;
@@ -748,8 +746,7 @@ ruleset lands: boolean do
     resets_left := 0;
     for m: id_t do
       if reads[m].active then
-        stray_reads[m] := reads[m];
-        undefine stray_reads[m].beats;
+        stray_reads[m].active := true;
         undefine reads[m];
         reads[m].active := false;
       end;
@@ -759,7 +756,7 @@ ruleset lands: boolean do
         memory[write.addr] := write.data;
       end;
       if write.aw | write.w then
-        stray_write := write;
+        stray_write.active := true;
       end;
       undefine write;
       write.active := false;

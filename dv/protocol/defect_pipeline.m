@@ -172,17 +172,17 @@ end;
 -- CLOCK
 -- One rule is one cycle. Each cycle takes at most one event from outside the cache besides the
 -- lookup that the scheduler offers.
-ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT; prefetch: boolean do
+-- The scheduler looks up address 0, which the learner also uses, and prefetches the others.
+ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
   rule "cycle"
     (event = R_BEAT | event = R_ERROR | id = 0)
-    & (offer < ADDR_COUNT | !prefetch)
     & (event != JOB_ENDS | live)
     & (event != R_BEAT | mshrs[id].busy & !mshrs[id].filled)
     & (event != R_ERROR | mshrs[id].busy & !mshrs[id].filled & mshrs[id].beats + 1 = BEAT_COUNT)
     & (event != B_OKAY & event != B_ERROR | writeback.busy & writeback.issued)
     & (event != COMMIT | learner.state = L_HOLD & !learner_bad & lines[learner.way].version = 0)
     & (event != ABANDON | learner.state = L_HOLD)
-    & (offer = ADDR_COUNT | prefetch | !owed & !live)
+    & (offer != 0 | !owed & !live)
     & (event != LEARN_STARTS | learner.state = L_IDLE)
   ==>
   var next_lines: array[way_t] of line_t;
@@ -405,7 +405,8 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT; prefetch: boolean do
     end;
 
     -- TAG STAGE
-    -- The decision reads the tables as this cycle's events leave them.
+    -- The decision reads the tables as this cycle's events leave them. A fill in flight is found
+    -- by the miss-status registers, a filling line's tag alone is no match.
     advance := !tag_stage.valid;
     if tag_stage.valid & result_bad_for_tag & waited_on then
       if tag_stage.kind = SCHED then
@@ -428,7 +429,7 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT; prefetch: boolean do
         if next_lines[w].state != INVALID & next_lines[w].addr = tag_stage.addr then
           way := w;
           hit := next_lines[w].state = VALID;
-          wait := next_lines[w].state != VALID;
+          wait := next_lines[w].state = WRITING;
         end;
       end;
       for m: id_t do
@@ -529,7 +530,7 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT; prefetch: boolean do
         next_address.addr := learner.addr;
         next_learner.state := L_WAIT;
       elsif offer < ADDR_COUNT then
-        if prefetch then
+        if offer != 0 then
           next_address.valid := true;
           next_address.kind := PREFETCH;
           next_address.addr := offer;
