@@ -51,6 +51,7 @@ The test command is `make lint elab test mutants mutants-equiv`. It needs Verila
 | `make mutants-equiv` | the equivalence proofs of the mutants that no test can kill |
 | `make synth` | synthesis for ASAP7 at the slow corner (not in CI) |
 | `make fer` | the FER target run (not in CI, about 10 minutes) |
+| `make model` | model checks of the defect-map cache protocol with rumur (not in CI), see [doc/protocol_model.rst](doc/protocol_model.rst) |
 
 ## Measured results
 
