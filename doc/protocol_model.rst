@@ -108,20 +108,22 @@ Results
    * - messages
      - 649,480
      - 4,415,321
-     - 61 s
+     - 31 s
    * - pipeline
      - 177,720
      - 1,966,356
-     - 78 s
+     - 29 s
 
-Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a machine that was heavily loaded, so they vary from run to run.
+Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a heavily loaded machine, and other runs took up to 47 s.
+
+Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches two lookups sharing one fill, interleaved beats of two reads, stale lookups in the cache and in the expander, a lookup waiting on a write-back, a commit waiting for a reader, the learner holding another key's entry, and a reset with reads and a write outstanding. The pipeline model reaches a lookup waiting on a fill, a set with every way pinned under a lookup, a prefetch into a full set beside the learner's line, a commit waiting for a reader, a lookup waiting on a write-back and a stale lookup in the expander.
 
 Before relying on the models we seeded faults into copies of them and checked that each was caught: a tag stage that does not see a fill completion or a commit start of its own cycle, a prefetch that may take the learner's pinned way, a lookup that does not wait on a fill, a commit that does not wait for readers, a stale result accepted, an expander that reads the registered live bit, and a write response that waits for the tag stage (a deadlock, found by the liveness property).
 
 What the models leave out
 -------------------------
 
-- One slot, so two jobs never have lookups in the cache at once. The slot is freed when its job starts the learner, which allows more interleavings than the scheduler does.
+- One slot, so two jobs never have lookups in the cache at once. The slot is freed when its job starts the learner, which allows more interleavings than the scheduler does. With one slot and one learner the expander and the answer stream never have two users, so the order of F5 between a fill owner and a tag-stage hit is not checked.
 - One generation value, which is exact under the rule of finding F1 and not otherwise. F1 itself was found with two values and a plain read.
 - Each cycle of the pipeline model takes one outside event, so two events of one cycle (an R beat with a B response, for example) are not combined.
 - Entry contents, the CRC-16, slot promotion and the learner's scan are abstracted to a version and a verdict, and the M plane to one word.

@@ -808,3 +808,28 @@ liveness "every request can complete"
   !stage.valid & !expander.busy & learner.state = L_IDLE & !writeback.busy
   & forall m: id_t do !mshrs[m].busy end
   & forall s: slot_t do slots[s].owed = 0 end;
+
+-- REACHED SCENARIOS
+cover "two lookups share one fill"
+  stage.valid & stage.lookup.kind != PREFETCH & line_of(address_of(stage.lookup.key), FILLING);
+
+cover "beats of two reads interleave"
+  forall m: id_t do reads[m].active & reads[m].beats = 1 end;
+
+cover "stale lookup in the cache"
+  exists m: id_t do mshrs[m].busy & mshrs[m].owner.kind = SCHED & mshrs[m].owner.stale end;
+
+cover "stale lookup in the expander"
+  expander.busy & expander.lookup.stale;
+
+cover "lookup waits on a write-back"
+  stage.valid & line_of(address_of(stage.lookup.key), WRITING);
+
+cover "commit waits for a reader"
+  learner.state = L_HOLD & learner.outcome = PRESENT & lines[learner.way].readers > 0;
+
+cover "learner holds another key's entry"
+  learner.state = L_HOLD & learner.outcome = NONE & lines[learner.way].data.valid;
+
+cover "reset with reads and a write outstanding"
+  stray_write.active & exists m: id_t do stray_reads[m].active end;

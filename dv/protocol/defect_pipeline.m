@@ -611,3 +611,23 @@ invariant "held line keeps the learner's address"
 liveness "every request can complete"
   !address_stage.valid & !tag_stage.valid & !expander.busy & !stream.busy & !writeback.busy
   & learner.state = L_IDLE & !owed & forall m: id_t do !mshrs[m].busy end;
+
+-- REACHED SCENARIOS
+cover "lookup waits on a fill"
+  tag_stage.valid & waited_on & exists m: id_t do mshrs[m].busy & mshrs[m].addr = tag_stage.addr end;
+
+cover "every way pinned with a lookup in the tag stage"
+  tag_stage.valid & forall w: way_t do pinned(lines[w]) end;
+
+cover "prefetch into a full set beside the learner's line"
+  tag_stage.valid & tag_stage.kind = PREFETCH & learner.state = L_HOLD & !learner_bad
+  & forall w: way_t do lines[w].state = VALID & lines[w].addr != tag_stage.addr end;
+
+cover "commit waits for a reader"
+  learner.state = L_COMMIT & (lines[learner.way].expanding | lines[learner.way].reserved);
+
+cover "lookup waits on a write-back"
+  tag_stage.valid & exists w: way_t do lines[w].state = WRITING & lines[w].addr = tag_stage.addr end;
+
+cover "stale lookup in the expander"
+  expander.busy & expander.stale;
