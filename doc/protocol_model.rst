@@ -139,7 +139,7 @@ The models found two holes in the protocol as specified and needed six rules tha
 F1, generation wrap
 ~~~~~~~~~~~~~~~~~~~
 
-A lookup can outlive its job (the 3-bit decode passes, or the read ends with an error) and stays in the cache until it is answered. The cache and the scheduler tell a live lookup by {slot, generation}, and the generation of the slot wraps after 64 requests. With two generation values the messages model found this trace in 14 steps:
+A lookup can outlive its job (the 3-bit decode passes, or the read ends with an error) and stays in the cache until it is answered. The cache and the scheduler tell a live lookup by {slot, generation}, and the generation of the slot wraps after 64 requests. With two generation values the messages model found this trace:
 
 1. A job on key 2 sends its lookup with generation 1, which misses (read burst on ID 0).
 2. The job ends. Its lookup is stale and still waits for its fill.
@@ -151,7 +151,7 @@ Proposed rule: the scheduler sends no lookup for a slot, and does not raise its 
 F2, responses of transactions cut by reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After reset the cache reuses the read IDs and write ID 0 at once. A late R beat of a read issued before reset that arrives after a new read with the same ID is taken for the new read's data (15-step trace: learner lookup misses on ID 0, reset, a prefetch misses on ID 0, the old burst arrives). A late B completes a new write-back whose data has not reached DRAM, and a write that reaches DRAM after reset leaves DRAM different from a line read after reset. None of this can be seen at the port.
+After reset the cache reuses the read IDs and write ID 0 at once. A late R beat of a read issued before reset that arrives after a new read with the same ID is taken for the new read's data (trace: the learner's lookup misses on ID 0, reset, a prefetch misses on ID 0, the old burst arrives). A late B completes a new write-back whose data has not reached DRAM, and a write that reaches DRAM after reset leaves DRAM different from a line read after reset. None of this can be seen at the port.
 
 Proposed rule: state that the block relies on the reset rule of the interface note (interconnect and slave reset with the block), that a response is accepted and dropped only when it arrives before the block issues a new transaction with its ID, and that a write outstanding at reset either reaches DRAM before reset ends or never. The messages model assumes exactly this.
 
@@ -162,7 +162,7 @@ Rules the specification leaves open
 - F4, a dropped fill releases the learner's pin. When the learner's own fill is dropped, its line is invalid but still pinned until the abandon, and "a miss takes an invalid way first" would give that way to another miss. We release the pin in the cycle the fill is dropped, and the abandon that follows ENTRY_BAD releases nothing. The rule for misses should read "an invalid unpinned way".
 - F5, the owner of a miss waits for its reader in the register. A miss leaves the tag stage at once. When its last beat arrives its owner needs the expander or the answer stream, which may be busy with a hit. The miss-status register keeps the owner and the line stays pinned until the unit is free, and a waiting fill owner takes the unit ahead of a tag-stage hit of the same cycle, so that a run of hits cannot starve it.
 - F6, a result in the cycle its job ends is ignored. The cache judges an M plane word and the scheduler judges a result on ``slot_live`` and ``slot_gen`` of the same cycle. An early pipeline model that used the registered live bit accepted a result in the cycle its job left the slot.
-- F7, a fill in flight is found by the registers. The tag stage finds a fill of its address by comparing the miss-status registers, and a valid line by tag and valid bit. A tag stage that sees the register freed by a last beat but not the line made valid in that cycle misses and allocates a second line for the address (7-cycle trace in the pipeline model).
+- F7, a fill in flight is found by the registers. The tag stage finds a fill of its address by comparing the miss-status registers, and a valid line by tag and valid bit. A tag stage that sees the register freed by a last beat but not the line made valid in that cycle misses and allocates a second line for the address.
 - F8, a lookup that waited on a dropped fill gets the bad outcome in the same cycle. A lookup that reaches the tag stage in the cycle a fill of its address is dropped did not wait, so it misses and reads the entry again.
 
 Directed tests

@@ -57,7 +57,7 @@ type
     ar_sent: boolean;
     beats: beats_t;
     owner: lookup_t;
-    filled: boolean;    -- line valid, owner waiting for the expander or answer stream
+    filled: boolean;    -- line valid, owner waiting for the expander
   end;
 
   expander_t: record
@@ -542,7 +542,7 @@ end;
 
 -- READ PATH
 ruleset m: id_t do
-  -- Without the AXI reset rule an ID would be reused while its old burst is still on its way.
+  -- The slave has ended every burst cut by reset before its ID is used again (AXI reset rule).
   rule "AR accepted"
     mshrs[m].busy & !mshrs[m].ar_sent & !reads[m].active & !stray_reads[m].active
   ==>
@@ -635,7 +635,7 @@ ruleset m: id_t do
 
 end;
 
--- MASK EXPANDER AND ANSWER STREAM
+-- MASK EXPANDER
 rule "expander writes a word"
   expander.busy & expander.words < WORD_COUNT
 ==>
