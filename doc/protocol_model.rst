@@ -108,17 +108,17 @@ Results
    * - messages
      - 649,480
      - 4,415,321
-     - 31 s
+     - 34 s
    * - pipeline
      - 177,720
      - 1,966,356
-     - 29 s
+     - 41 s
 
-Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a heavily loaded machine, and other runs took up to 47 s.
+Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a heavily loaded machine, and runs took 29 s to 47 s.
 
-Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches two lookups sharing one fill, interleaved beats of two reads, stale lookups in the cache and in the expander, a lookup waiting on a write-back, a commit waiting for a reader, the learner holding another key's entry, and a reset with reads and a write outstanding. The pipeline model reaches a lookup waiting on a fill, a set with every way pinned under a lookup, a prefetch into a full set beside the learner's line, a commit waiting for a reader, a lookup waiting on a write-back and a stale lookup in the expander.
+Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches two lookups sharing one fill, interleaved beats of two reads, stale lookups in the cache and in the expander, a lookup waiting on a write-back, every register busy under a lookup, a commit waiting for a reader, the learner holding another key's entry, and a reset with reads and a write outstanding. The pipeline model reaches a lookup waiting on a fill, a set with every way pinned under a lookup, every register busy under a lookup, a prefetch into a full set beside the learner's line, a commit waiting for a reader, a lookup waiting on a write-back and a stale lookup in the expander.
 
-Before relying on the models we seeded faults into copies of them and checked that each was caught: a tag stage that does not see a fill completion or a commit start of its own cycle, a prefetch that may take the learner's pinned way, a lookup that does not wait on a fill, a commit that does not wait for readers, a stale result accepted, an expander that reads the registered live bit, and a write response that waits for the tag stage (a deadlock, found by the liveness property).
+Before relying on the models we seeded faults into copies of them and checked that each was caught: a tag stage that does not see a fill completion or a commit start of its own cycle, a prefetch that may take the learner's pinned way, a lookup that does not wait on a fill, a commit that does not wait for readers, a stale result accepted, an expander that reads the registered live bit, and a write response that waits for the tag stage. The last is a deadlock of the lookup and the write-back while jobs keep running, which only the liveness property finds in the messages model. Without the rules of F1 and F2 the models give the traces below.
 
 What the models leave out
 -------------------------
@@ -151,7 +151,7 @@ Proposed rule: the scheduler sends no lookup for a slot, and does not raise its 
 F2, responses of transactions cut by reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After reset the cache reuses the read IDs and write ID 0 at once. A late R beat of a read issued before reset that arrives after a new read with the same ID is taken for the new read's data (trace: the learner's lookup misses on ID 0, reset, a prefetch misses on ID 0, the old burst arrives). A late B completes a new write-back whose data has not reached DRAM, and a write that reaches DRAM after reset leaves DRAM different from a line read after reset. None of this can be seen at the port.
+After reset the cache reuses the read IDs and write ID 0 at once. A late R beat of a read issued before reset that arrives after a new read with the same ID is taken for the new read's data (trace: the learner's lookup misses on ID 0, reset, a prefetch misses on ID 0, the old burst arrives). A late B is likewise taken for the response of a new write-back whose data has not reached DRAM (24-step trace). A write that reached DRAM after reset would also leave DRAM different from a line read after reset. None of this can be seen at the port.
 
 Proposed rule: state that the block relies on the reset rule of the interface note (interconnect and slave reset with the block), that a response is accepted and dropped only when it arrives before the block issues a new transaction with its ID, and that a write outstanding at reset either reaches DRAM before reset ends or never. The messages model assumes exactly this.
 

@@ -833,3 +833,6 @@ cover "learner holds another key's entry"
 
 cover "reset with reads and a write outstanding"
   stray_write.active & exists m: id_t do stray_reads[m].active end;
+
+cover "every register busy with a lookup in the tag stage"
+  stage.valid & forall m: id_t do mshrs[m].busy end;

@@ -631,3 +631,6 @@ cover "lookup waits on a write-back"
 
 cover "stale lookup in the expander"
   expander.busy & expander.stale;
+
+cover "every register busy with a lookup in the tag stage"
+  tag_stage.valid & forall m: id_t do mshrs[m].busy end;
