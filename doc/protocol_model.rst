@@ -32,7 +32,7 @@ An entry is abstracted to its valid bit, its key and a version number that every
 Pipeline model
 --------------
 
-``dv/protocol/defect_pipeline.m`` is one rule a clock cycle. It holds every table of the cache: tags, line state, the learner's pin and the reader pins of the expander and answer stream, the LRU bit, the miss-status registers with their owners, the address and tag stage registers, the expander, the answer stream and the write-back. In each cycle at most one event comes from outside (an R beat or an R beat with an error, a B response OKAY or error, the learner's commit or abandon, the end of the slot's job, the start of a learner run), together with the scheduler's offer of a lookup or prefetch. The line-state events of the cycle take effect first, and the tag stage then decides hit, wait, miss or hold on the tables as they leave them. Only the stalls of the specification are modelled: the tag stage holds on a fill or write-back of its address, a set with every way pinned, no free register, or a busy expander or answer stream, and the address stage holds behind it.
+``dv/protocol/defect_pipeline.m`` is one rule a clock cycle. It holds every table of the cache: tags, line state, the learner's pin and the reader pins of the expander and answer stream, the LRU bit, the miss-status registers with their owners, the address and tag stage registers, the expander, the answer stream and the write-back. In each cycle at most one event comes from outside (an R beat or an R beat with an error, a B response OKAY or error, the learner's commit or abandon, the end of a slot's job, the start of a learner run), together with the scheduler's offer of a lookup or prefetch. The line-state events of the cycle take effect first, and the tag stage then decides hit, wait, miss or hold on the tables as they leave them. Only the stalls of the specification are modelled: the tag stage holds on a fill or write-back of its address, a set with every way pinned, no free register, or a busy expander or answer stream, and the address stage holds behind it.
 
 .. list-table::
    :header-rows: 1
@@ -47,7 +47,7 @@ Pipeline model
    * - bursts
      - 2 beats a read, 2 beats of a commit into the line, 1 answer beat, 1 M plane word
    * - scheduler
-     - 1 slot, lookups of address 0, prefetches of addresses 1 and 2
+     - 2 slots, slot 0 looks up address 0 and slot 1 address 1, prefetches of address 2
    * - learner
      - 1, on address 0, one commit
 
@@ -108,22 +108,23 @@ Results
    * - messages
      - 649,480
      - 4,415,321
-     - 34 s
+     - 46 s
    * - pipeline
-     - 177,720
-     - 1,966,356
-     - 41 s
+     - 267,640
+     - 2,369,012
+     - 67 s
 
-Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a heavily loaded machine, and runs took 29 s to 47 s.
+Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a heavily loaded machine, and other runs took from 30 s to 51 s.
 
-Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches two lookups sharing one fill, interleaved beats of two reads, stale lookups in the cache and in the expander, a lookup waiting on a write-back, every register busy under a lookup, a commit waiting for a reader, the learner holding another key's entry, and a reset with reads and a write outstanding. The pipeline model reaches a lookup waiting on a fill, a set with every way pinned under a lookup, every register busy under a lookup, a prefetch into a full set beside the learner's line, a commit waiting for a reader, a lookup waiting on a write-back and a stale lookup in the expander.
+Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches two lookups sharing one fill, interleaved beats of two reads, stale lookups in the cache and in the expander, a lookup waiting on a write-back, every register busy under a lookup, a commit waiting for a reader, the learner holding another key's entry, and a reset with reads and a write outstanding. The pipeline model reaches a lookup waiting on a fill, a fill owner waiting for the busy expander, a set with every way pinned under a lookup, every register busy under a lookup, a prefetch into a full set beside the learner's line, a commit waiting for a reader, a lookup waiting on a write-back and a stale lookup in the expander.
 
 Before relying on the models we seeded faults into copies of them and checked that each was caught: a tag stage that does not see a fill completion or a commit start of its own cycle, a prefetch that may take the learner's pinned way, a lookup that does not wait on a fill, a commit that does not wait for readers, a stale result accepted, an expander that reads the registered live bit, and a write response that waits for the tag stage. The last is a deadlock of the lookup and the write-back while jobs keep running, which only the liveness property finds in the messages model. Without the rules of F1 and F2 the models give the traces below.
 
 What the models leave out
 -------------------------
 
-- One slot, so two jobs never have lookups in the cache at once. The slot is freed when its job starts the learner, which allows more interleavings than the scheduler does. With one slot and one learner the expander and the answer stream never have two users, so the order of F5 between a fill owner and a tag-stage hit is not checked.
+- One slot in the messages model, so there two jobs never have lookups in the cache at once. Its slot is freed when its job starts the learner, which allows more interleavings than the scheduler does. The pipeline model has two slots, each with one lookup address.
+- The liveness property asks only that completion stays reachable, so starvation is not checked. In particular the priority of F5, which keeps a run of hits from starving a fill owner, is modelled but not proved necessary.
 - One generation value, which is exact under the rule of finding F1 and not otherwise. F1 itself was found with two values and a plain read.
 - Each cycle of the pipeline model takes one outside event, so two events of one cycle (an R beat with a B response, for example) are not combined.
 - Entry contents, the CRC-16, slot promotion and the learner's scan are abstracted to a version and a verdict, and the M plane to one word.

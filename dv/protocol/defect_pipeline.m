@@ -3,16 +3,18 @@ const
   ADDR_COUNT: 3;      -- one key an address, all in one set
   WAY_COUNT: 2;
   MSHR_COUNT: 2;
-  GEN_COUNT: 1;       -- one lookup of the slot at a time, so one value
+  SLOT_COUNT: 2;
   BEAT_COUNT: 2;      -- beats of a burst, and of a commit into the line
   WORD_COUNT: 1;      -- words of the M plane
   ANSWER_BEATS: 1;
+  SLOT1_LOOKUP: 1;
+  OFFER_NONE: 3;
 
 type
   addr_t: 0..ADDR_COUNT-1;
   way_t: 0..WAY_COUNT-1;
   id_t: 0..MSHR_COUNT-1;
-  gen_t: 0..GEN_COUNT-1;
+  slot_t: 0..SLOT_COUNT-1;
   beats_t: 0..BEAT_COUNT;
   words_t: 0..WORD_COUNT;
   version_t: 0..1;
@@ -24,7 +26,7 @@ type
     valid: boolean;
     kind: kind_t;
     addr: addr_t;
-    gen: gen_t;
+    slot: slot_t;
     stale: boolean;     -- its job has ended, not in the design
   end;
 
@@ -46,7 +48,7 @@ type
     way: way_t;
     beats: beats_t;
     owner: kind_t;
-    gen: gen_t;
+    slot: slot_t;
     stale: boolean;
     filled: boolean;
   end;
@@ -54,7 +56,7 @@ type
   expander_t: record
     busy: boolean;
     way: way_t;
-    gen: gen_t;
+    slot: slot_t;
     stale: boolean;
     words: words_t;
   end;
@@ -97,10 +99,9 @@ var
   stream: stream_t;
   writeback: writeback_t;
 
-  -- SCHEDULER SLOT AND LEARNER
-  gen: gen_t;
-  live: boolean;
-  owed: boolean;
+  -- SCHEDULER SLOTS AND LEARNER
+  live: array[slot_t] of boolean;
+  owed: array[slot_t] of boolean;  -- a result is still to come
   learner: learner_t;
   learner_bad: boolean;  -- answer of the learner's lookup
 
@@ -161,9 +162,10 @@ begin
   stream.busy := false;
   undefine writeback;
   writeback.busy := false;
-  gen := 0;
-  live := false;
-  owed := false;
+  for s: slot_t do
+    live[s] := false;
+    owed[s] := false;
+  end;
   undefine learner;
   learner.state := L_IDLE;
   learner_bad := false;
@@ -172,17 +174,19 @@ end;
 -- CLOCK
 -- One rule is one cycle. Each cycle takes at most one event from outside the cache besides the
 -- lookup that the scheduler offers.
--- The scheduler looks up address 0, which the learner also uses, and prefetches the others.
-ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
+-- Slot 0 looks up address 0, which the learner also uses, slot 1 looks up address 1, and the
+-- scheduler prefetches address 2. Offer 1 is slot 1's lookup, offer 3 none.
+ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
   rule "cycle"
-    (event = R_BEAT | event = R_ERROR | id = 0)
-    & (event != JOB_ENDS | live)
+    (event = R_BEAT | event = R_ERROR | event = JOB_ENDS | id = 0)
+    & (event != JOB_ENDS | live[id])
     & (event != R_BEAT | mshrs[id].busy & !mshrs[id].filled)
     & (event != R_ERROR | mshrs[id].busy & !mshrs[id].filled & mshrs[id].beats + 1 = BEAT_COUNT)
     & (event != B_OKAY & event != B_ERROR | writeback.busy & writeback.issued)
     & (event != COMMIT | learner.state = L_HOLD & !learner_bad & lines[learner.way].version = 0)
     & (event != ABANDON | learner.state = L_HOLD)
-    & (offer != 0 | !owed & !live)
+    & (offer != 0 | !owed[0] & !live[0])
+    & (offer != SLOT1_LOOKUP | !owed[1] & !live[1])
     & (event != LEARN_STARTS | learner.state = L_IDLE)
   ==>
   var next_lines: array[way_t] of line_t;
@@ -194,9 +198,8 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
       next_tag: lookup_t;
       next_address: lookup_t;
       next_lru: way_t;
-      next_live: boolean;
-      next_owed: boolean;
-      next_gen: gen_t;
+      next_live: array[slot_t] of boolean;
+      next_owed: array[slot_t] of boolean;
       next_waited: boolean;
       result_bad_for_tag: boolean;
       advance: boolean;
@@ -207,7 +210,8 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
       found: boolean;
       free_id: id_t;
       free: boolean;
-      slot_live: boolean;
+      slot_live: array[slot_t] of boolean;
+      slot: slot_t;
   begin
     next_lines := lines;
     next_mshrs := mshrs;
@@ -220,7 +224,6 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
     next_lru := lru;
     next_live := live;
     next_owed := owed;
-    next_gen := gen;
     next_waited := waited_on;
     result_bad_for_tag := false;
 
@@ -229,14 +232,20 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
     -- is ignored.
     slot_live := live;
     if event = JOB_ENDS then
-      slot_live := false;
-      next_live := false;
-      if address_stage.valid & address_stage.kind = SCHED then next_address.stale := true; end;
-      if tag_stage.valid & tag_stage.kind = SCHED then next_tag.stale := true; end;
-      for m: id_t do
-        if mshrs[m].busy & mshrs[m].owner = SCHED then next_mshrs[m].stale := true; end;
+      slot_live[id] := false;
+      next_live[id] := false;
+      if address_stage.valid & address_stage.kind = SCHED & address_stage.slot = id then
+        next_address.stale := true;
       end;
-      if expander.busy then next_expander.stale := true; end;
+      if tag_stage.valid & tag_stage.kind = SCHED & tag_stage.slot = id then
+        next_tag.stale := true;
+      end;
+      for m: id_t do
+        if mshrs[m].busy & mshrs[m].owner = SCHED & mshrs[m].slot = id then
+          next_mshrs[m].stale := true;
+        end;
+      end;
+      if expander.busy & expander.slot = id then next_expander.stale := true; end;
     end;
 
     -- FILL
@@ -254,12 +263,12 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
             undefine next_learner.way;
             learner_bad := true;
           end;
-          if mshrs[id].owner = SCHED & slot_live & mshrs[id].gen = gen then
-            assert !next_mshrs[id].stale "slot made ready on another job's result";
-            next_live := false;
-            next_owed := false;
-          elsif mshrs[id].owner = SCHED then
-            next_owed := false;
+          if mshrs[id].owner = SCHED then
+            if slot_live[mshrs[id].slot] then
+              assert !next_mshrs[id].stale "slot made ready on another job's result";
+              next_live[mshrs[id].slot] := false;
+            end;
+            next_owed[mshrs[id].slot] := false;
           end;
           clear_mshr(next_mshrs[id]);
           if tag_stage.valid & tag_stage.addr = mshrs[id].addr then
@@ -346,17 +355,17 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
       assert lines[way].state = VALID & lines[way].expanding "expander reads a line it does not pin";
       assert lines[way].source = lines[way].addr "line holds another address's data";
       if expander.words < WORD_COUNT then
-        if slot_live & expander.gen = gen then
+        if slot_live[expander.slot] then
           assert !next_expander.stale "stale lookup wrote another job's M plane";
         end;
         next_expander.words := expander.words + 1;
       else
         next_lines[way].expanding := false;
-        if slot_live & expander.gen = gen then
+        if slot_live[expander.slot] then
           assert !next_expander.stale "slot made ready on another job's result";
-          next_live := false;
+          next_live[expander.slot] := false;
         end;
-        next_owed := false;
+        next_owed[expander.slot] := false;
         undefine next_expander;
         next_expander.busy := false;
       end;
@@ -386,7 +395,7 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
           next_lines[way].expanding := true;
           next_expander.busy := true;
           next_expander.way := way;
-          next_expander.gen := mshrs[m].gen;
+          next_expander.slot := mshrs[m].slot;
           next_expander.stale := next_mshrs[m].stale;
           next_expander.words := 0;
           clear_mshr(next_mshrs[m]);
@@ -410,11 +419,11 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
     advance := !tag_stage.valid;
     if tag_stage.valid & result_bad_for_tag & waited_on then
       if tag_stage.kind = SCHED then
-        if slot_live & tag_stage.gen = gen then
+        if slot_live[tag_stage.slot] then
           assert !next_tag.stale "slot made ready on another job's result";
-          next_live := false;
+          next_live[tag_stage.slot] := false;
         end;
-        next_owed := false;
+        next_owed[tag_stage.slot] := false;
       elsif tag_stage.kind = LEARN then
         assert learner.state = L_WAIT "answer the learner does not wait for";
         next_learner.state := L_HOLD;
@@ -445,7 +454,7 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
           next_lines[way].expanding := true;
           next_expander.busy := true;
           next_expander.way := way;
-          next_expander.gen := tag_stage.gen;
+          next_expander.slot := tag_stage.slot;
           next_expander.stale := next_tag.stale;
           next_expander.words := 0;
           next_lru := other_way(way);
@@ -507,7 +516,7 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
           next_mshrs[free_id].beats := 0;
           next_mshrs[free_id].owner := tag_stage.kind;
           if tag_stage.kind = SCHED then
-            next_mshrs[free_id].gen := tag_stage.gen;
+            next_mshrs[free_id].slot := tag_stage.slot;
             next_mshrs[free_id].stale := next_tag.stale;
           end;
           next_mshrs[free_id].filled := false;
@@ -529,21 +538,19 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
         next_address.kind := LEARN;
         next_address.addr := learner.addr;
         next_learner.state := L_WAIT;
-      elsif offer < ADDR_COUNT then
-        if offer != 0 then
-          next_address.valid := true;
-          next_address.kind := PREFETCH;
-          next_address.addr := offer;
-        else
-          next_gen := (gen + 1) % GEN_COUNT;
-          next_address.valid := true;
-          next_address.kind := SCHED;
-          next_address.addr := offer;
-          next_address.gen := next_gen;
-          next_address.stale := false;
-          next_live := true;
-          next_owed := true;
-        end;
+      elsif offer = 2 then
+        next_address.valid := true;
+        next_address.kind := PREFETCH;
+        next_address.addr := offer;
+      elsif offer = 0 | offer = SLOT1_LOOKUP then
+        slot := offer = 0 ? 0 : 1;
+        next_address.valid := true;
+        next_address.kind := SCHED;
+        next_address.addr := slot;
+        next_address.slot := slot;
+        next_address.stale := false;
+        next_live[slot] := true;
+        next_owed[slot] := true;
       end;
     end;
 
@@ -565,7 +572,6 @@ ruleset event: event_t; id: id_t; offer: 0..ADDR_COUNT do
     lru := next_lru;
     live := next_live;
     owed := next_owed;
-    gen := next_gen;
     waited_on := next_waited;
   end;
 end;
@@ -610,7 +616,7 @@ invariant "held line keeps the learner's address"
 -- PROGRESS
 liveness "every request can complete"
   !address_stage.valid & !tag_stage.valid & !expander.busy & !stream.busy & !writeback.busy
-  & learner.state = L_IDLE & !owed & forall m: id_t do !mshrs[m].busy end;
+  & learner.state = L_IDLE & forall s: slot_t do !owed[s] end & forall m: id_t do !mshrs[m].busy end;
 
 -- REACHED SCENARIOS
 cover "lookup waits on a fill"
@@ -631,6 +637,9 @@ cover "lookup waits on a write-back"
 
 cover "stale lookup in the expander"
   expander.busy & expander.stale;
+
+cover "fill owner waits for the expander"
+  expander.busy & exists m: id_t do mshrs[m].busy & mshrs[m].filled & mshrs[m].owner = SCHED end;
 
 cover "every register busy with a lookup in the tag stage"
   tag_stage.valid & forall m: id_t do mshrs[m].busy end;
