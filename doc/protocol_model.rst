@@ -32,7 +32,7 @@ An entry is abstracted to its valid bit, its key and a version number that every
 Pipeline model
 --------------
 
-``dv/protocol/defect_pipeline.m`` is one rule a clock cycle. It holds every table of the cache: tags, line state, the learner's pin and the reader pins of the expander and answer stream, the LRU bit, the miss-status registers with their owners, the address and tag stage registers, the expander, the answer stream and the write-back. In each cycle at most one event comes from outside (an R beat or an R beat with an error, a B response OKAY or error, the learner's commit or abandon, the end of a slot's job, the start of a learner run), together with the scheduler's offer of a lookup or prefetch. The line-state events of the cycle take effect first, and the tag stage then decides hit, wait, miss or hold on the tables as they leave them. Only the stalls of the specification are modelled: the tag stage holds on a fill or write-back of its address, a set with every way pinned, no free register, or a busy expander or answer stream, and the address stage holds behind it.
+``dv/protocol/defect_pipeline.m`` is one rule a clock cycle. It holds every table of the cache: tags, line state, the learner's pin and the reader pins of the expander and answer stream, the LRU bit, the miss-status registers with their owners, the address and tag stage registers, the expander, the answer stream and the write-back. In each cycle at most one event comes from outside (an R beat or an R beat with an error, a B response OKAY or error, the learner's commit or abandon, the end of a slot's job, the start of a learner run), together with the scheduler's offer of a lookup or prefetch. The line-state events of the cycle take effect first, and the tag stage then decides hit, wait, miss or hold on the tables as they leave them. Only the stalls of the specification are modelled: the tag stage holds on a fill or write-back of its address, a set with every way pinned, no free register, or a busy expander or answer stream, and the address stage holds behind it. Where the specification is silent the model follows the rules F3 to F8 below.
 
 .. list-table::
    :header-rows: 1
