@@ -1,7 +1,7 @@
 -- SIZES
 const
   SLOT_COUNT: 1;
-  GEN_COUNT: 1;       -- generation numbers, wrapping
+  GEN_COUNT: 2;       -- generation numbers, wrapping
   KEY_COUNT: 3;       -- keys 0 and 1 share address 0
   ADDR_COUNT: 2;
   WAY_COUNT: 2;       -- one set
@@ -9,7 +9,6 @@ const
   BEAT_COUNT: 2;      -- beats of a burst
   WORD_COUNT: 1;      -- words of the M plane
   VERSION_MAX: 1;
-  OWED_MAX: 4;
 
 type
   slot_t: 0..SLOT_COUNT-1;
@@ -21,7 +20,6 @@ type
   beats_t: 0..BEAT_COUNT;
   words_t: 0..WORD_COUNT;
   version_t: 0..VERSION_MAX;
-  owed_t: 0..OWED_MAX;
 
   -- An entry is abstracted to its header and a version that every commit steps.
   entry_t: record
@@ -41,13 +39,27 @@ type
     stale: boolean;     -- its job has left the slot, not seen by the design
   end;
 
+  member_t: record
+    joined: boolean;
+    key: key_t;
+    gen: gen_t;
+    stale: boolean;
+  end;
+
+  -- Scheduler slots and the learner waiting on one transaction
+  owners_t: record
+    slots: array[slot_t] of member_t;
+    learn: boolean;
+  end;
+
   line_state_t: enum {INVALID, FILLING, VALID, WRITING};
   line_t: record
     state: line_state_t;
     addr: addr_t;
     data: entry_t;
-    readers: 0..2;      -- expander and a fill owner waiting for it
+    expanding: boolean; -- pinned by the expander
     held: boolean;      -- learner pin
+    waiting: owners_t;  -- owners of an ended transaction still to be served
   end;
 
   mshr_t: record
@@ -56,8 +68,7 @@ type
     way: way_t;
     ar_sent: boolean;
     beats: beats_t;
-    owner: lookup_t;
-    filled: boolean;    -- line valid, owner waiting for the expander
+    owners: owners_t;
   end;
 
   expander_t: record
@@ -81,10 +92,12 @@ type
     lookup_pending: boolean;
     prefetch_pending: boolean;
     looked_up: boolean;
-    owed: owed_t;       -- results still to come for lookups of this slot
+    dropped: boolean;   -- a lookup of an earlier job was dropped, not in the design
+    dropped_gen: gen_t;
+    reused: boolean;    -- the live lookup has the generation of that one, not in the design
   end;
 
-  learner_state_t: enum {L_IDLE, L_SEND, L_WAIT, L_HOLD, L_WRITE, L_WAIT_B};
+  learner_state_t: enum {L_IDLE, L_SEND, L_WAIT, L_HOLD, L_WAIT_B};
   learner_t: record
     state: learner_state_t;
     key: key_t;
@@ -99,6 +112,7 @@ type
     data: entry_t;
     aw_sent: boolean;
     w_sent: boolean;
+    owners: owners_t;
   end;
 
   -- The slave reads the entry when it sends the last beat, no write of it can be in flight then.
@@ -151,10 +165,19 @@ begin
   return WAY_COUNT - 1 - way;
 end;
 
+function has_owners(owners: owners_t): boolean;
+begin
+  if owners.learn then return true; end;
+  for s: slot_t do
+    if owners.slots[s].joined then return true; end;
+  end;
+  return false;
+end;
+
 function pinned(way: way_t): boolean;
 begin
   return lines[way].state = FILLING | lines[way].state = WRITING
-       | lines[way].readers > 0 | lines[way].held;
+       | lines[way].expanding | lines[way].held | has_owners(lines[way].waiting);
 end;
 
 function line_of(addr: addr_t; state: line_state_t): boolean;
@@ -173,10 +196,58 @@ begin
   error "no line for address";
 end;
 
+function mshr_of(addr: addr_t): id_t;
+begin
+  for m: id_t do
+    if mshrs[m].busy & mshrs[m].addr = addr then return m; end;
+  end;
+  error "no register for address";
+end;
+
 function outcome_for(data: entry_t; key: key_t): outcome_t;
 begin
   if data.valid & data.key = key then return PRESENT; end;
   return NONE;
+end;
+
+procedure clear_owners(var owners: owners_t);
+begin
+  undefine owners;
+  owners.learn := false;
+  for s: slot_t do
+    owners.slots[s].joined := false;
+  end;
+end;
+
+procedure join(var owners: owners_t; lookup: lookup_t);
+begin
+  if lookup.kind = LEARN then
+    assert !owners.learn "learner joined twice";
+    owners.learn := true;
+  else
+    assert !owners.slots[lookup.slot].joined "slot joined twice";
+    owners.slots[lookup.slot].joined := true;
+    owners.slots[lookup.slot].key := lookup.key;
+    owners.slots[lookup.slot].gen := lookup.gen;
+    owners.slots[lookup.slot].stale := lookup.stale;
+  end;
+end;
+
+function member_lookup(owners: owners_t; slot: slot_t): lookup_t;
+var lookup: lookup_t;
+begin
+  lookup.kind := SCHED;
+  lookup.key := owners.slots[slot].key;
+  lookup.slot := slot;
+  lookup.gen := owners.slots[slot].gen;
+  lookup.stale := owners.slots[slot].stale;
+  return lookup;
+end;
+
+procedure leave(var owners: owners_t; slot: slot_t);
+begin
+  undefine owners.slots[slot];
+  owners.slots[slot].joined := false;
 end;
 
 procedure clear_line(way: way_t);
@@ -198,16 +269,23 @@ begin
   stage.valid := false;
 end;
 
+procedure clear_expander();
+begin
+  undefine expander;
+  expander.busy := false;
+end;
+
 -- A result reaches the scheduler, which keeps it only for a live lookup of the slot's current
 -- generation.
 procedure deliver_result(lookup: lookup_t);
+var slot: slot_t;
 begin
-  assert slots[lookup.slot].owed > 0 "result for a slot that owes none";
-  slots[lookup.slot].owed := slots[lookup.slot].owed - 1;
-  if slots[lookup.slot].phase = RUN & slots[lookup.slot].live
-     & slots[lookup.slot].gen = lookup.gen then
+  slot := lookup.slot;
+  assert slots[slot].live "result reported for a slot whose live bit is low";
+  if slots[slot].phase = RUN & slots[slot].gen = lookup.gen then
     assert !lookup.stale "slot made ready on another job's result";
-    slots[lookup.slot].live := false;
+    slots[slot].live := false;
+    slots[slot].reused := false;
   end;
 end;
 
@@ -215,16 +293,16 @@ procedure deliver_answer(outcome: outcome_t);
 begin
   assert learner.state = L_WAIT "answer the learner does not wait for";
   learner.outcome := outcome;
+  learner.state := L_HOLD;
   if outcome = BAD then
-    learner.state := L_HOLD;
     undefine learner.way;
-  else
-    learner.state := L_HOLD;
   end;
 end;
 
 procedure start_expander(way: way_t; lookup: lookup_t);
 begin
+  assert !lines[way].expanding "expander started twice on a line";
+  lines[way].expanding := true;
   expander.busy := true;
   expander.way := way;
   expander.lookup := lookup;
@@ -237,28 +315,69 @@ begin
   deliver_answer(outcome_for(lines[way].data, learner.key));
 end;
 
-procedure finish_bad(lookup: lookup_t);
+procedure finish_bad(owners: owners_t);
 begin
-  if lookup.kind = SCHED then
-    deliver_result(lookup);
-  elsif lookup.kind = LEARN then
+  for s: slot_t do
+    if owners.slots[s].joined then
+      deliver_result(member_lookup(owners, s));
+    end;
+  end;
+  if owners.learn then
     deliver_answer(BAD);
   end;
 end;
 
-procedure stale_slot(slot: slot_t);
+-- The live bit of the slot is low for this step, and the cache forgets every lookup it holds for
+-- the slot. The ghost stale bit stays for a copy that keeps one.
+procedure drop_slot(slot: slot_t);
 begin
   if stage.valid & stage.lookup.kind = SCHED & stage.lookup.slot = slot then
     stage.lookup.stale := true;
+    slots[slot].dropped := true;
+    slots[slot].dropped_gen := stage.lookup.gen;
+    clear_stage();
   end;
   for m: id_t do
-    if mshrs[m].busy & mshrs[m].owner.kind = SCHED & mshrs[m].owner.slot = slot then
-      mshrs[m].owner.stale := true;
+    if mshrs[m].busy & mshrs[m].owners.slots[slot].joined then
+      mshrs[m].owners.slots[slot].stale := true;
+      slots[slot].dropped := true;
+      slots[slot].dropped_gen := mshrs[m].owners.slots[slot].gen;
+      leave(mshrs[m].owners, slot);
+    end;
+  end;
+  if writeback.busy & writeback.owners.slots[slot].joined then
+    writeback.owners.slots[slot].stale := true;
+    slots[slot].dropped := true;
+    slots[slot].dropped_gen := writeback.owners.slots[slot].gen;
+    leave(writeback.owners, slot);
+  end;
+  for w: way_t do
+    if lines[w].waiting.slots[slot].joined then
+      lines[w].waiting.slots[slot].stale := true;
+      slots[slot].dropped := true;
+      slots[slot].dropped_gen := lines[w].waiting.slots[slot].gen;
+      leave(lines[w].waiting, slot);
     end;
   end;
   if expander.busy & expander.lookup.slot = slot then
     expander.lookup.stale := true;
+    slots[slot].dropped := true;
+    slots[slot].dropped_gen := expander.lookup.gen;
+    lines[expander.way].expanding := false;
+    clear_expander();
   end;
+end;
+
+procedure end_job(slot: slot_t);
+begin
+  slots[slot].live := false;
+  drop_slot(slot);
+  undefine slots[slot].key;
+  slots[slot].phase := FREE;
+  undefine slots[slot].lookup_pending;
+  undefine slots[slot].prefetch_pending;
+  undefine slots[slot].looked_up;
+  slots[slot].reused := false;
 end;
 
 procedure reset_block();
@@ -268,13 +387,13 @@ begin
   end;
   for w: way_t do
     clear_line(w);
-    lines[w].readers := 0;
+    lines[w].expanding := false;
     lines[w].held := false;
+    clear_owners(lines[w].waiting);
   end;
   lru := 0;
   clear_stage();
-  undefine expander;
-  expander.busy := false;
+  clear_expander();
   undefine writeback;
   writeback.busy := false;
   for s: slot_t do
@@ -282,7 +401,8 @@ begin
     slots[s].phase := FREE;
     slots[s].gen := 0;
     slots[s].live := false;
-    slots[s].owed := 0;
+    slots[s].dropped := false;
+    slots[s].reused := false;
   end;
   undefine learner;
   learner.state := L_IDLE;
@@ -329,6 +449,13 @@ ruleset s: slot_t; k: key_t; prefetch: boolean do
 end;
 
 ruleset s: slot_t do
+  rule "plain read"
+    slots[s].phase = RUN & !slots[s].looked_up
+  ==>
+  begin
+    slots[s].gen := (slots[s].gen + 1) % GEN_COUNT;
+  end;
+
   rule "3-bit read with lookup"
     slots[s].phase = RUN & !slots[s].looked_up
   ==>
@@ -338,15 +465,15 @@ ruleset s: slot_t do
     slots[s].lookup_pending := true;
   end;
 
-  -- A new lookup is made live only once every earlier lookup of the slot has been answered,
-  -- because a wrapped generation would otherwise match a stale lookup still in the cache.
   rule "lookup sent"
-    slots[s].phase = RUN & slots[s].lookup_pending & slots[s].owed = 0 & !stage.valid
+    slots[s].phase = RUN & slots[s].lookup_pending & !stage.valid
   ==>
   begin
     slots[s].lookup_pending := false;
     slots[s].live := true;
-    slots[s].owed := slots[s].owed + 1;
+    slots[s].reused := slots[s].dropped & slots[s].dropped_gen = slots[s].gen;
+    slots[s].dropped := false;
+    undefine slots[s].dropped_gen;
     stage.valid := true;
     stage.lookup.kind := SCHED;
     stage.lookup.key := slots[s].key;
@@ -366,17 +493,18 @@ ruleset s: slot_t do
     stage.lookup.stale := false;
   end;
 
+  rule "prefetch not taken"
+    slots[s].phase = RUN & slots[s].prefetch_pending & stage.valid
+  ==>
+  begin
+    slots[s].prefetch_pending := false;
+  end;
+
   rule "job ends"
     slots[s].phase = RUN
   ==>
   begin
-    stale_slot(s);
-    undefine slots[s].key;
-    slots[s].phase := FREE;
-    slots[s].live := false;
-    undefine slots[s].lookup_pending;
-    undefine slots[s].prefetch_pending;
-    undefine slots[s].looked_up;
+    end_job(s);
   end;
 
   rule "job ends OK and learns"
@@ -385,13 +513,7 @@ ruleset s: slot_t do
   begin
     learner.state := L_SEND;
     learner.key := 1;
-    stale_slot(s);
-    undefine slots[s].key;
-    slots[s].phase := FREE;
-    slots[s].live := false;
-    undefine slots[s].lookup_pending;
-    undefine slots[s].prefetch_pending;
-    undefine slots[s].looked_up;
+    end_job(s);
   end;
 end;
 
@@ -420,8 +542,10 @@ begin
   learner.state := L_IDLE;
 end;
 
+-- The commit waits for the expander and for every fill owner still to be served from the line.
 rule "learner commit starts"
-  learner.state = L_HOLD & learner.outcome != BAD & lines[learner.way].readers = 0
+  learner.state = L_HOLD & learner.outcome != BAD
+  & !lines[learner.way].expanding & !has_owners(lines[learner.way].waiting)
   & lines[learner.way].data.version < VERSION_MAX
 ==>
 var way: way_t;
@@ -429,23 +553,18 @@ begin
   way := learner.way;
   assert lines[way].state = VALID & lines[way].held "commit into a line not held";
   assert lines[way].addr = address_of(learner.key) "commit into another address";
+  assert !writeback.busy "second write-back";
   lines[way].state := WRITING;
   lines[way].data.valid := true;
   lines[way].data.key := learner.key;
   lines[way].data.version := lines[way].data.version + 1;
-  learner.state := L_WRITE;
-end;
-
-rule "learner commit written"
-  learner.state = L_WRITE & !writeback.busy
-==>
-begin
   writeback.busy := true;
-  writeback.way := learner.way;
-  writeback.addr := lines[learner.way].addr;
-  writeback.data := lines[learner.way].data;
+  writeback.way := way;
+  writeback.addr := lines[way].addr;
+  writeback.data := lines[way].data;
   writeback.aw_sent := false;
   writeback.w_sent := false;
+  clear_owners(writeback.owners);
   learner.state := L_WAIT_B;
 end;
 
@@ -464,13 +583,12 @@ begin
   lookup := stage.lookup;
   addr := address_of(lookup.key);
 
-  -- hit, or wait on a fill or a write-back
+  -- hit
   if line_of(addr, VALID) then
     way := way_of(addr);
     if lookup.kind = PREFETCH then
       clear_stage();
     elsif lookup.kind = SCHED & !expander.busy then
-      lines[way].readers := lines[way].readers + 1;
       start_expander(way, lookup);
       lru := other_way(way);
       clear_stage();
@@ -481,11 +599,24 @@ begin
       lru := other_way(way);
       clear_stage();
     end;
-  elsif line_of(addr, FILLING) | line_of(addr, WRITING) then
-    -- A prefetch never waits, the entry is on its way or on chip.
-    if lookup.kind = PREFETCH then
-      clear_stage();
+
+  -- join a fill or a write-back
+  elsif line_of(addr, FILLING) then
+    if lookup.kind != PREFETCH then
+      id := mshr_of(addr);
+      join(mshrs[id].owners, lookup);
+      if lookup.kind = LEARN then
+        lines[mshrs[id].way].held := true;
+        learner.way := mshrs[id].way;
+      end;
     end;
+    clear_stage();
+  elsif line_of(addr, WRITING) then
+    if lookup.kind != PREFETCH then
+      assert writeback.busy & writeback.addr = addr "line written without its write-back";
+      join(writeback.owners, lookup);
+    end;
+    clear_stage();
 
   -- miss
   else
@@ -526,12 +657,9 @@ begin
       mshrs[id].way := victim;
       mshrs[id].ar_sent := false;
       mshrs[id].beats := 0;
-      mshrs[id].filled := false;
-      if lookup.kind = PREFETCH then
-        undefine mshrs[id].owner;
-        mshrs[id].owner.kind := PREFETCH;
-      else
-        mshrs[id].owner := lookup;
+      clear_owners(mshrs[id].owners);
+      if lookup.kind != PREFETCH then
+        join(mshrs[id].owners, lookup);
       end;
       clear_stage();
     elsif lookup.kind = PREFETCH then
@@ -560,7 +688,7 @@ ruleset m: id_t do
     ==>
     var last: boolean;
         way: way_t;
-        owner: lookup_t;
+        owners: owners_t;
     begin
       reads[m].beats := reads[m].beats + 1;
       last := reads[m].beats = BEAT_COUNT;
@@ -572,55 +700,24 @@ ruleset m: id_t do
       mshrs[m].beats := mshrs[m].beats + 1;
       if last then
         assert mshrs[m].beats = BEAT_COUNT "burst ended early";
-        owner := mshrs[m].owner;
+        owners := mshrs[m].owners;
         if verdict != 0 then
           -- A dropped fill releases the learner's pin at once, the line holds nothing to protect.
           clear_line(way);
           lines[way].held := false;
-          -- a lookup waiting on this fill in the tag stage gets the bad outcome too
-          if stage.valid & stage.lookup.kind != PREFETCH
-             & address_of(stage.lookup.key) = mshrs[m].addr then
-            finish_bad(stage.lookup);
-            clear_stage();
-          elsif stage.valid & address_of(stage.lookup.key) = mshrs[m].addr then
-            clear_stage();
-          end;
-          finish_bad(owner);
           clear_mshr(m);
+          finish_bad(owners);
         else
           assert memory[reads[m].addr].version >= committed[reads[m].addr] "DRAM read older than a completed write";
           lines[way].state := VALID;
           lines[way].data := memory[reads[m].addr];
-          if owner.kind = PREFETCH then
-            clear_mshr(m);
-          else
-            lines[way].readers := lines[way].readers + 1;
-            mshrs[m].filled := true;
-          end;
+          lines[way].waiting := owners;
+          clear_mshr(m);
         end;
-        end;
-      if last then
         undefine reads[m];
         reads[m].active := false;
       end;
     end;
-  end;
-
-  rule "fill owner served"
-    mshrs[m].busy & mshrs[m].filled
-    & (mshrs[m].owner.kind = SCHED & !expander.busy | mshrs[m].owner.kind = LEARN)
-  ==>
-  var way: way_t;
-  begin
-    way := mshrs[m].way;
-    assert lines[way].state = VALID "fill owner served from an invalid line";
-    if mshrs[m].owner.kind = SCHED then
-      start_expander(way, mshrs[m].owner);
-    else
-      lines[way].readers := lines[way].readers - 1;
-      start_answer(way);
-    end;
-    clear_mshr(m);
   end;
 
   -- The rest of a burst cut by reset arrives as one message.
@@ -632,7 +729,29 @@ ruleset m: id_t do
     undefine stray_reads[m];
     stray_reads[m].active := false;
   end;
+end;
 
+-- OWNERS SERVED IN TURN
+ruleset w: way_t do
+  rule "learner owner answered"
+    lines[w].waiting.learn
+  ==>
+  begin
+    assert lines[w].state = VALID & lines[w].held "learner answered from a line it does not hold";
+    lines[w].waiting.learn := false;
+    start_answer(w);
+  end;
+
+  ruleset s: slot_t do
+    rule "slot owner expanded"
+      lines[w].waiting.slots[s].joined & !expander.busy
+    ==>
+    begin
+      assert lines[w].state = VALID "owner served from an invalid line";
+      start_expander(w, member_lookup(lines[w].waiting, s));
+      leave(lines[w].waiting, s);
+    end;
+  end;
 end;
 
 -- MASK EXPANDER
@@ -642,7 +761,8 @@ rule "expander writes a word"
 var slot: slot_t;
 begin
   slot := expander.lookup.slot;
-  if slots[slot].phase = RUN & slots[slot].live & slots[slot].gen = expander.lookup.gen then
+  assert slots[slot].live "M plane written for a slot whose live bit is low";
+  if slots[slot].phase = RUN & slots[slot].gen = expander.lookup.gen then
     assert !expander.lookup.stale "stale lookup wrote another job's M plane";
     assert lines[expander.way].state = VALID & lines[expander.way].addr = address_of(expander.lookup.key) "M plane built from another line";
   end;
@@ -653,11 +773,10 @@ rule "expander reports"
   expander.busy & expander.words = WORD_COUNT
 ==>
 begin
-  assert lines[expander.way].readers > 0 "expander read an unpinned line";
-  lines[expander.way].readers := lines[expander.way].readers - 1;
+  assert lines[expander.way].expanding "expander read an unpinned line";
+  lines[expander.way].expanding := false;
   deliver_result(expander.lookup);
-  undefine expander;
-  expander.busy := false;
+  clear_expander();
 end;
 
 -- WRITE PATH
@@ -699,12 +818,16 @@ begin
   write.landed := true;
 end;
 
--- A write that failed is taken to have landed, a torn one gives a later CRC-16 drop.
+-- A write that failed is taken to have landed, a torn one gives a later CRC-16 drop. Owners that
+-- joined a failed write-back miss, so the line is read again with a free register, and the
+-- response is held (BREADY low) until one is free.
 ruleset okay: boolean do
   rule "B response"
     write.active & write.landed
+    & (okay | !has_owners(writeback.owners) | exists m: id_t do !mshrs[m].busy end)
   ==>
   var way: way_t;
+      id: id_t;
   begin
     assert writeback.busy & writeback.aw_sent & writeback.w_sent "B before AW and W";
     assert learner.state = L_WAIT_B "write response the learner does not wait for";
@@ -714,6 +837,19 @@ ruleset okay: boolean do
     if okay then
       committed[writeback.addr] := writeback.data.version;
       lines[way].state := VALID;
+      lines[way].waiting := writeback.owners;
+    elsif has_owners(writeback.owners) then
+      for m: id_t do
+        if !mshrs[m].busy then id := m; end;
+      end;
+      lines[way].state := FILLING;
+      undefine lines[way].data;
+      mshrs[id].busy := true;
+      mshrs[id].addr := writeback.addr;
+      mshrs[id].way := way;
+      mshrs[id].ar_sent := false;
+      mshrs[id].beats := 0;
+      mshrs[id].owners := writeback.owners;
     else
       clear_line(way);
     end;
@@ -777,7 +913,10 @@ invariant "one line or register per address"
 invariant "filling line has exactly its register"
   forall w: way_t do
     lines[w].state = FILLING ->
-      exists m: id_t do mshrs[m].busy & !mshrs[m].filled & mshrs[m].way = w & mshrs[m].addr = lines[w].addr end
+      exists m: id_t do mshrs[m].busy & mshrs[m].way = w & mshrs[m].addr = lines[w].addr end
+  end
+  & forall m: id_t do
+    mshrs[m].busy -> (lines[mshrs[m].way].state = FILLING & lines[mshrs[m].way].addr = mshrs[m].addr)
   end;
 
 invariant "a line holds its own address's entry"
@@ -792,9 +931,13 @@ invariant "a valid line equals DRAM"
     (lines[w].state = VALID & !stray_write.active) -> lines[w].data = memory[lines[w].addr]
   end;
 
+invariant "waiting owners sit on a valid line"
+  forall w: way_t do
+    has_owners(lines[w].waiting) -> lines[w].state = VALID
+  end;
+
 invariant "held line keeps the learner's address"
-  (learner.state = L_WRITE | learner.state = L_WAIT_B
-   | learner.state = L_HOLD & learner.outcome != BAD) ->
+  (learner.state = L_WAIT_B | learner.state = L_HOLD & learner.outcome != BAD) ->
     (lines[learner.way].held & lines[learner.way].state != INVALID & lines[learner.way].state != FILLING
      & lines[learner.way].addr = address_of(learner.key));
 
@@ -803,30 +946,49 @@ invariant "one learner pin"
     lines[w].held -> (learner.state != L_IDLE & learner.state != L_SEND & learner.way = w)
   end;
 
+-- A live lookup is somewhere in the cache, so that a lost one is not hidden by its job ending.
+invariant "a live lookup is held"
+  forall s: slot_t do
+    (slots[s].live & !slots[s].lookup_pending) ->
+      (stage.valid & stage.lookup.kind = SCHED & stage.lookup.slot = s
+       | exists m: id_t do mshrs[m].busy & mshrs[m].owners.slots[s].joined end
+       | writeback.busy & writeback.owners.slots[s].joined
+       | exists w: way_t do lines[w].waiting.slots[s].joined end
+       | expander.busy & expander.lookup.slot = s)
+  end;
+
 -- PROGRESS
 liveness "every request can complete"
   !stage.valid & !expander.busy & learner.state = L_IDLE & !writeback.busy
   & forall m: id_t do !mshrs[m].busy end
-  & forall s: slot_t do slots[s].owed = 0 end;
+  & forall w: way_t do !has_owners(lines[w].waiting) end;
 
 -- REACHED SCENARIOS
-cover "two lookups share one fill"
-  stage.valid & stage.lookup.kind != PREFETCH & line_of(address_of(stage.lookup.key), FILLING);
+cover "a lookup joins a fill"
+  exists m: id_t do mshrs[m].busy & exists s: slot_t do mshrs[m].owners.slots[s].joined end end;
+
+cover "the learner and a slot own one fill"
+  exists m: id_t do mshrs[m].busy & mshrs[m].owners.learn
+    & exists s: slot_t do mshrs[m].owners.slots[s].joined end end;
+
+cover "a lookup joins a write-back"
+  writeback.busy & has_owners(writeback.owners);
+
+cover "owners of a fill wait for the expander"
+  expander.busy & exists w: way_t do has_owners(lines[w].waiting) end;
+
+cover "commit waits for a fill owner"
+  learner.state = L_HOLD & learner.outcome = PRESENT & has_owners(lines[learner.way].waiting);
+
+cover "a failed write-back is read again for its owners"
+  exists m: id_t do mshrs[m].busy & mshrs[m].addr = 0 & has_owners(mshrs[m].owners) end
+  & committed[0] = 0 & memory[0].version = 1;
+
+cover "a lookup reuses the generation of a dropped one"
+  exists s: slot_t do slots[s].live & slots[s].reused end;
 
 cover "beats of two reads interleave"
   forall m: id_t do reads[m].active & reads[m].beats = 1 end;
-
-cover "stale lookup in the cache"
-  exists m: id_t do mshrs[m].busy & mshrs[m].owner.kind = SCHED & mshrs[m].owner.stale end;
-
-cover "stale lookup in the expander"
-  expander.busy & expander.lookup.stale;
-
-cover "lookup waits on a write-back"
-  stage.valid & line_of(address_of(stage.lookup.key), WRITING);
-
-cover "commit waits for a reader"
-  learner.state = L_HOLD & learner.outcome = PRESENT & lines[learner.way].readers > 0;
 
 cover "learner holds another key's entry"
   learner.state = L_HOLD & learner.outcome = NONE & lines[learner.way].data.valid;

@@ -7,8 +7,7 @@ const
   BEAT_COUNT: 2;      -- beats of a burst, and of a commit into the line
   WORD_COUNT: 1;      -- words of the M plane
   ANSWER_BEATS: 1;
-  SLOT1_LOOKUP: 1;
-  OFFER_NONE: 3;
+  OFFER_NONE: 2;
 
 type
   addr_t: 0..ADDR_COUNT-1;
@@ -20,7 +19,6 @@ type
   version_t: 0..1;
 
   kind_t: enum {SCHED, PREFETCH, LEARN};
-  outcome_t: enum {GOOD, BAD};
 
   lookup_t: record
     valid: boolean;
@@ -28,6 +26,13 @@ type
     addr: addr_t;
     slot: slot_t;
     stale: boolean;     -- its job has ended, not in the design
+  end;
+
+  -- Scheduler slots and the learner joined to one transaction
+  owners_t: record
+    slots: array[slot_t] of boolean;
+    stale: array[slot_t] of boolean;
+    learn: boolean;
   end;
 
   line_state_t: enum {INVALID, FILLING, VALID, WRITING};
@@ -38,7 +43,6 @@ type
     version: version_t;
     expanding: boolean; -- pinned by the expander
     streaming: boolean; -- pinned by the answer stream
-    reserved: boolean;  -- filled, its owner waits for the expander or answer stream
     held: boolean;      -- learner pin
   end;
 
@@ -47,10 +51,8 @@ type
     addr: addr_t;
     way: way_t;
     beats: beats_t;
-    owner: kind_t;
-    slot: slot_t;
-    stale: boolean;
-    filled: boolean;
+    owners: owners_t;
+    filled: boolean;    -- line valid, owners wait to be served
   end;
 
   expander_t: record
@@ -79,6 +81,8 @@ type
     way: way_t;
     beats: beats_t;     -- beats written into the line
     issued: boolean;    -- AW and W sent
+    owners: owners_t;
+    done: boolean;      -- OKAY received, owners wait to be served
   end;
 
   event_t: enum {NOTHING, R_BEAT, R_ERROR, B_OKAY, B_ERROR, COMMIT, ABANDON, JOB_ENDS, LEARN_STARTS};
@@ -91,7 +95,6 @@ var
   -- CACHE
   address_stage: lookup_t;
   tag_stage: lookup_t;
-  waited_on: boolean;   -- tag stage lookup waits on a fill, not in the design
   lines: array[way_t] of line_t;
   lru: way_t;
   mshrs: array[id_t] of mshr_t;
@@ -101,7 +104,6 @@ var
 
   -- SCHEDULER SLOTS AND LEARNER
   live: array[slot_t] of boolean;
-  owed: array[slot_t] of boolean;  -- a result is still to come
   learner: learner_t;
   learner_bad: boolean;  -- answer of the learner's lookup
 
@@ -110,10 +112,28 @@ begin
   return WAY_COUNT - 1 - way;
 end;
 
-function pinned(line: line_t): boolean;
+function has_owners(owners: owners_t): boolean;
+begin
+  if owners.learn then return true; end;
+  for s: slot_t do
+    if owners.slots[s] then return true; end;
+  end;
+  return false;
+end;
+
+-- Owners of an ended fill or write-back still to be served from the line
+function served_from(way: way_t; table: array[id_t] of mshr_t; back: writeback_t): boolean;
+begin
+  for m: id_t do
+    if table[m].busy & table[m].filled & table[m].way = way then return true; end;
+  end;
+  return back.busy & back.done & back.way = way;
+end;
+
+function pinned(way: way_t; line: line_t; table: array[id_t] of mshr_t; back: writeback_t): boolean;
 begin
   return line.state = FILLING | line.state = WRITING
-       | line.expanding | line.streaming | line.reserved | line.held;
+       | line.expanding | line.streaming | line.held | served_from(way, table, back);
 end;
 
 procedure clear_line(var line: line_t);
@@ -130,10 +150,41 @@ begin
   lookup.valid := false;
 end;
 
+procedure clear_owners(var owners: owners_t);
+begin
+  undefine owners;
+  owners.learn := false;
+  for s: slot_t do
+    owners.slots[s] := false;
+  end;
+end;
+
+procedure join_slot(var owners: owners_t; slot: slot_t; stale: boolean);
+begin
+  assert !owners.slots[slot] "slot joined twice";
+  owners.slots[slot] := true;
+  owners.stale[slot] := stale;
+end;
+
+procedure leave(var owners: owners_t; slot: slot_t);
+begin
+  owners.slots[slot] := false;
+  undefine owners.stale[slot];
+end;
+
 procedure clear_mshr(var mshr: mshr_t);
 begin
   undefine mshr;
   mshr.busy := false;
+end;
+
+-- The cache reports nothing for a slot whose live bit is low, it has dropped the lookup.
+procedure report(slot: slot_t; stale: boolean; slot_live: array[slot_t] of boolean;
+                 var next_live: array[slot_t] of boolean);
+begin
+  assert slot_live[slot] "result reported for a slot whose live bit is low";
+  assert !stale "slot made ready on another job's result";
+  next_live[slot] := false;
 end;
 
 startstate
@@ -144,12 +195,10 @@ begin
   end;
   clear_lookup(address_stage);
   clear_lookup(tag_stage);
-  waited_on := false;
   for w: way_t do
     clear_line(lines[w]);
     lines[w].expanding := false;
     lines[w].streaming := false;
-    lines[w].reserved := false;
     lines[w].held := false;
   end;
   lru := 0;
@@ -164,7 +213,6 @@ begin
   writeback.busy := false;
   for s: slot_t do
     live[s] := false;
-    owed[s] := false;
   end;
   undefine learner;
   learner.state := L_IDLE;
@@ -173,21 +221,23 @@ end;
 
 -- CLOCK
 -- One rule is one cycle. Each cycle takes at most one event from outside the cache besides the
--- lookup that the scheduler offers.
+-- scheduler's offers of a lookup and a prefetch. The expander may stall in any cycle, because its
+-- plane of 144 words takes far longer than the 17 answer beats and the model shortens both.
 -- Slot 0 looks up address 0, which the learner also uses, slot 1 looks up address 1, and the
--- scheduler prefetches address 2. Offer 1 is slot 1's lookup, offer 3 none.
-ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
+-- scheduler prefetches address 2. Offer 0 or 1 is that slot's lookup, offer 2 none.
+ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall: boolean do
   rule "cycle"
     (event = R_BEAT | event = R_ERROR | event = JOB_ENDS | id = 0)
     & (event != JOB_ENDS | live[id])
     & (event != R_BEAT | mshrs[id].busy & !mshrs[id].filled)
     & (event != R_ERROR | mshrs[id].busy & !mshrs[id].filled & mshrs[id].beats + 1 = BEAT_COUNT)
-    & (event != B_OKAY & event != B_ERROR | writeback.busy & writeback.issued)
+    & (event != B_OKAY & event != B_ERROR | writeback.busy & writeback.issued & !writeback.done)
+    & (event != B_ERROR | !has_owners(writeback.owners) | exists m: id_t do !mshrs[m].busy end)
     & (event != COMMIT | learner.state = L_HOLD & !learner_bad & lines[learner.way].version = 0)
     & (event != ABANDON | learner.state = L_HOLD)
-    & (offer != 0 | !owed[0] & !live[0])
-    & (offer != SLOT1_LOOKUP | !owed[1] & !live[1])
+    & (offer = OFFER_NONE | !live[offer])
     & (event != LEARN_STARTS | learner.state = L_IDLE)
+    & (!stall | expander.busy)
   ==>
   var next_lines: array[way_t] of line_t;
       next_mshrs: array[id_t] of mshr_t;
@@ -199,19 +249,18 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
       next_address: lookup_t;
       next_lru: way_t;
       next_live: array[slot_t] of boolean;
-      next_owed: array[slot_t] of boolean;
-      next_waited: boolean;
-      result_bad_for_tag: boolean;
       advance: boolean;
       hit: boolean;
-      wait: boolean;
+      fill: boolean;
+      written: boolean;
+      fill_id: id_t;
       way: way_t;
       victim: way_t;
       found: boolean;
       free_id: id_t;
       free: boolean;
+      served: boolean;
       slot_live: array[slot_t] of boolean;
-      slot: slot_t;
   begin
     next_lines := lines;
     next_mshrs := mshrs;
@@ -223,13 +272,10 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
     next_address := address_stage;
     next_lru := lru;
     next_live := live;
-    next_owed := owed;
-    next_waited := waited_on;
-    result_bad_for_tag := false;
 
     -- SLOT
-    -- A job that ends drops slot_live in this cycle, and a result or M plane word of that cycle
-    -- is ignored.
+    -- A job that ends drops slot_live in this cycle. The stale bits are ghosts for a copy that
+    -- fails to drop.
     slot_live := live;
     if event = JOB_ENDS then
       slot_live[id] := false;
@@ -241,11 +287,46 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
         next_tag.stale := true;
       end;
       for m: id_t do
-        if mshrs[m].busy & mshrs[m].owner = SCHED & mshrs[m].slot = id then
-          next_mshrs[m].stale := true;
+        if mshrs[m].busy & mshrs[m].owners.slots[id] then
+          next_mshrs[m].owners.stale[id] := true;
         end;
       end;
+      if writeback.busy & writeback.owners.slots[id] then
+        next_writeback.owners.stale[id] := true;
+      end;
       if expander.busy & expander.slot = id then next_expander.stale := true; end;
+    end;
+
+    -- DROP
+    for s: slot_t do
+      if !slot_live[s] then
+        if next_address.valid & next_address.kind = SCHED & next_address.slot = s then
+          clear_lookup(next_address);
+        end;
+        if next_tag.valid & next_tag.kind = SCHED & next_tag.slot = s then
+          clear_lookup(next_tag);
+        end;
+        for m: id_t do
+          if next_mshrs[m].busy & next_mshrs[m].owners.slots[s] then
+            leave(next_mshrs[m].owners, s);
+            if next_mshrs[m].filled & !has_owners(next_mshrs[m].owners) then
+              clear_mshr(next_mshrs[m]);
+            end;
+          end;
+        end;
+        if next_writeback.busy & next_writeback.owners.slots[s] then
+          leave(next_writeback.owners, s);
+          if next_writeback.done & !has_owners(next_writeback.owners) then
+            undefine next_writeback;
+            next_writeback.busy := false;
+          end;
+        end;
+        if next_expander.busy & next_expander.slot = s then
+          next_lines[next_expander.way].expanding := false;
+          undefine next_expander;
+          next_expander.busy := false;
+        end;
+      end;
     end;
 
     -- FILL
@@ -257,39 +338,34 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
         if event = R_ERROR then
           clear_line(next_lines[way]);
           next_lines[way].held := false;
-          if mshrs[id].owner = LEARN then
+          for s: slot_t do
+            if next_mshrs[id].owners.slots[s] then
+              report(s, next_mshrs[id].owners.stale[s], slot_live, next_live);
+            end;
+          end;
+          if next_mshrs[id].owners.learn then
             assert learner.state = L_WAIT "answer the learner does not wait for";
             next_learner.state := L_HOLD;
             undefine next_learner.way;
             learner_bad := true;
           end;
-          if mshrs[id].owner = SCHED then
-            if slot_live[mshrs[id].slot] then
-              assert !next_mshrs[id].stale "slot made ready on another job's result";
-              next_live[mshrs[id].slot] := false;
-            end;
-            next_owed[mshrs[id].slot] := false;
-          end;
           clear_mshr(next_mshrs[id]);
-          if tag_stage.valid & tag_stage.addr = mshrs[id].addr then
-            result_bad_for_tag := true;
-          end;
         else
           assert memory[mshrs[id].addr] >= committed[mshrs[id].addr] "DRAM read older than a completed write";
           next_lines[way].state := VALID;
           next_lines[way].source := mshrs[id].addr;
           next_lines[way].version := memory[mshrs[id].addr];
-          if mshrs[id].owner = PREFETCH then
-            clear_mshr(next_mshrs[id]);
-          else
-            next_lines[way].reserved := true;
+          if has_owners(next_mshrs[id].owners) then
             next_mshrs[id].filled := true;
+          else
+            clear_mshr(next_mshrs[id]);
           end;
         end;
       end;
     end;
 
     -- WRITE RESPONSE
+    -- Owners of a failed write-back miss, so the line is read again with a free register.
     if event = B_OKAY | event = B_ERROR then
       way := writeback.way;
       assert lines[way].state = WRITING & lines[way].held "write response for a line not held";
@@ -298,12 +374,34 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
       if event = B_OKAY then
         committed[lines[way].addr] := lines[way].version;
         next_lines[way].state := VALID;
-      else
+        if has_owners(next_writeback.owners) then
+          next_writeback.done := true;
+        else
+          undefine next_writeback;
+          next_writeback.busy := false;
+        end;
+      elsif has_owners(next_writeback.owners) then
         -- A failed write is taken to have landed, a torn one gives a later dropped fill.
+        for m: id_t do
+          if !mshrs[m].busy then free_id := m; end;
+        end;
+        assert !next_mshrs[free_id].busy "register for the read again taken twice";
+        next_lines[way].state := FILLING;
+        undefine next_lines[way].source;
+        undefine next_lines[way].version;
+        next_mshrs[free_id].busy := true;
+        next_mshrs[free_id].addr := lines[way].addr;
+        next_mshrs[free_id].way := way;
+        next_mshrs[free_id].beats := 0;
+        next_mshrs[free_id].owners := next_writeback.owners;
+        next_mshrs[free_id].filled := false;
+        undefine next_writeback;
+        next_writeback.busy := false;
+      else
         clear_line(next_lines[way]);
+        undefine next_writeback;
+        next_writeback.busy := false;
       end;
-      undefine next_writeback;
-      next_writeback.busy := false;
       undefine next_learner;
       next_learner.state := L_IDLE;
     end;
@@ -333,11 +431,11 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
       next_learner.state := L_IDLE;
     end;
 
-    -- The commit starts once no reader holds the line, and its first beat goes into the line in
-    -- this cycle.
+    -- The commit starts once no reader holds the line and every owner waiting on it has been
+    -- served, and its first beat goes into the line in this cycle.
     if learner.state = L_COMMIT & !writeback.busy then
       way := learner.way;
-      if !lines[way].expanding & !lines[way].streaming & !lines[way].reserved then
+      if !lines[way].expanding & !lines[way].streaming & !served_from(way, mshrs, writeback) then
         assert lines[way].state = VALID & lines[way].held "commit into a line not held";
         next_lines[way].state := WRITING;
         next_lines[way].version := lines[way].version + 1;
@@ -345,27 +443,24 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
         next_writeback.way := way;
         next_writeback.beats := 1;
         next_writeback.issued := false;
+        next_writeback.done := false;
+        clear_owners(next_writeback.owners);
         next_learner.state := L_WRITE;
       end;
     end;
 
     -- EXPANDER
-    if expander.busy then
-      way := expander.way;
+    if next_expander.busy & !stall then
+      way := next_expander.way;
       assert lines[way].state = VALID & lines[way].expanding "expander reads a line it does not pin";
       assert lines[way].source = lines[way].addr "line holds another address's data";
-      if expander.words < WORD_COUNT then
-        if slot_live[expander.slot] then
-          assert !next_expander.stale "stale lookup wrote another job's M plane";
-        end;
-        next_expander.words := expander.words + 1;
+      if next_expander.words < WORD_COUNT then
+        assert slot_live[next_expander.slot] "M plane written for a slot whose live bit is low";
+        assert !next_expander.stale "stale lookup wrote another job's M plane";
+        next_expander.words := next_expander.words + 1;
       else
         next_lines[way].expanding := false;
-        if slot_live[expander.slot] then
-          assert !next_expander.stale "slot made ready on another job's result";
-          next_live[expander.slot] := false;
-        end;
-        next_owed[expander.slot] := false;
+        report(next_expander.slot, next_expander.stale, slot_live, next_live);
         undefine next_expander;
         next_expander.busy := false;
       end;
@@ -387,20 +482,24 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
     end;
 
     -- FILL OWNERS
+    -- Owners are served one a unit a cycle, ahead of a hit in the tag stage.
     for m: id_t do
-      if mshrs[m].busy & mshrs[m].filled then
-        way := mshrs[m].way;
-        if mshrs[m].owner = SCHED & !next_expander.busy then
-          next_lines[way].reserved := false;
-          next_lines[way].expanding := true;
-          next_expander.busy := true;
-          next_expander.way := way;
-          next_expander.slot := mshrs[m].slot;
-          next_expander.stale := next_mshrs[m].stale;
-          next_expander.words := 0;
-          clear_mshr(next_mshrs[m]);
-        elsif mshrs[m].owner = LEARN & !next_stream.busy then
-          next_lines[way].reserved := false;
+      if next_mshrs[m].busy & next_mshrs[m].filled then
+        way := next_mshrs[m].way;
+        served := false;
+        for s: slot_t do
+          if !served & next_mshrs[m].owners.slots[s] & !next_expander.busy then
+            next_lines[way].expanding := true;
+            next_expander.busy := true;
+            next_expander.way := way;
+            next_expander.slot := s;
+            next_expander.stale := next_mshrs[m].owners.stale[s];
+            next_expander.words := 0;
+            leave(next_mshrs[m].owners, s);
+            served := true;
+          end;
+        end;
+        if next_mshrs[m].owners.learn & !next_stream.busy then
           next_lines[way].streaming := true;
           next_stream.busy := true;
           next_stream.way := way;
@@ -408,59 +507,91 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
           assert learner.state = L_WAIT "answer the learner does not wait for";
           next_learner.state := L_READ;
           learner_bad := false;
+          next_mshrs[m].owners.learn := false;
+        end;
+        if !has_owners(next_mshrs[m].owners) then
           clear_mshr(next_mshrs[m]);
         end;
+      end;
+    end;
+
+    -- WRITE-BACK OWNERS
+    if next_writeback.busy & next_writeback.done then
+      way := next_writeback.way;
+      served := false;
+      for s: slot_t do
+        if !served & next_writeback.owners.slots[s] & !next_expander.busy then
+          next_lines[way].expanding := true;
+          next_expander.busy := true;
+          next_expander.way := way;
+          next_expander.slot := s;
+          next_expander.stale := next_writeback.owners.stale[s];
+          next_expander.words := 0;
+          leave(next_writeback.owners, s);
+          served := true;
+        end;
+      end;
+      if !has_owners(next_writeback.owners) then
+        undefine next_writeback;
+        next_writeback.busy := false;
       end;
     end;
 
     -- TAG STAGE
     -- The decision reads the tables as this cycle's events leave them. A fill in flight is found
     -- by the miss-status registers, a filling line's tag alone is no match.
-    advance := !tag_stage.valid;
-    if tag_stage.valid & result_bad_for_tag & waited_on then
-      if tag_stage.kind = SCHED then
-        if slot_live[tag_stage.slot] then
-          assert !next_tag.stale "slot made ready on another job's result";
-          next_live[tag_stage.slot] := false;
-        end;
-        next_owed[tag_stage.slot] := false;
-      elsif tag_stage.kind = LEARN then
-        assert learner.state = L_WAIT "answer the learner does not wait for";
-        next_learner.state := L_HOLD;
-        undefine next_learner.way;
-        learner_bad := true;
-      end;
-      advance := true;
-    elsif tag_stage.valid then
+    advance := !next_tag.valid;
+    if next_tag.valid then
       hit := false;
-      wait := false;
+      fill := false;
+      written := false;
       for w: way_t do
-        if next_lines[w].state != INVALID & next_lines[w].addr = tag_stage.addr then
+        if next_lines[w].state != INVALID & next_lines[w].addr = next_tag.addr then
           way := w;
           hit := next_lines[w].state = VALID;
-          wait := next_lines[w].state = WRITING;
+          written := next_lines[w].state = WRITING;
         end;
       end;
       for m: id_t do
-        if next_mshrs[m].busy & next_mshrs[m].addr = tag_stage.addr & !next_mshrs[m].filled then
-          wait := true;
+        if next_mshrs[m].busy & next_mshrs[m].addr = next_tag.addr & !next_mshrs[m].filled then
+          fill_id := m;
+          fill := true;
         end;
       end;
 
-      if tag_stage.kind = PREFETCH & (hit | wait) then
+      if next_tag.kind = PREFETCH & (hit | fill | written) then
         advance := true;
-      elsif hit & tag_stage.kind = SCHED then
+
+      -- join
+      elsif fill then
+        if next_tag.kind = SCHED then
+          join_slot(next_mshrs[fill_id].owners, next_tag.slot, next_tag.stale);
+        else
+          assert !next_mshrs[fill_id].owners.learn "learner joined twice";
+          next_mshrs[fill_id].owners.learn := true;
+          next_lines[next_mshrs[fill_id].way].held := true;
+          next_learner.way := next_mshrs[fill_id].way;
+        end;
+        advance := true;
+      elsif written then
+        assert next_tag.kind = SCHED "learner lookup of its own write-back";
+        assert next_writeback.busy & next_writeback.way = way "line written without its write-back";
+        join_slot(next_writeback.owners, next_tag.slot, next_tag.stale);
+        advance := true;
+
+      -- hit
+      elsif hit & next_tag.kind = SCHED then
         if !next_expander.busy then
           next_lines[way].expanding := true;
           next_expander.busy := true;
           next_expander.way := way;
-          next_expander.slot := tag_stage.slot;
+          next_expander.slot := next_tag.slot;
           next_expander.stale := next_tag.stale;
           next_expander.words := 0;
           next_lru := other_way(way);
           advance := true;
         end;
-      elsif hit & tag_stage.kind = LEARN then
+      elsif hit & next_tag.kind = LEARN then
         if !next_stream.busy then
           next_lines[way].streaming := true;
           next_lines[way].held := true;
@@ -474,23 +605,21 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
           next_lru := other_way(way);
           advance := true;
         end;
-      elsif wait then
-        next_waited := true;
 
       -- miss
       else
         found := false;
         for w: way_t do
-          if !found & next_lines[w].state = INVALID & !pinned(next_lines[w]) then
+          if !found & next_lines[w].state = INVALID & !pinned(w, next_lines[w], next_mshrs, next_writeback) then
             victim := w;
             found := true;
           end;
         end;
-        if !found & !pinned(next_lines[next_lru]) then
+        if !found & !pinned(next_lru, next_lines[next_lru], next_mshrs, next_writeback) then
           victim := next_lru;
           found := true;
         end;
-        if !found & !pinned(next_lines[other_way(next_lru)]) then
+        if !found & !pinned(other_way(next_lru), next_lines[other_way(next_lru)], next_mshrs, next_writeback) then
           victim := other_way(next_lru);
           found := true;
         end;
@@ -504,53 +633,52 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
         if found & free then
           clear_line(next_lines[victim]);
           next_lines[victim].state := FILLING;
-          next_lines[victim].addr := tag_stage.addr;
-          if tag_stage.kind = LEARN then
+          next_lines[victim].addr := next_tag.addr;
+          next_lru := other_way(victim);
+          next_mshrs[free_id].busy := true;
+          next_mshrs[free_id].addr := next_tag.addr;
+          next_mshrs[free_id].way := victim;
+          next_mshrs[free_id].beats := 0;
+          next_mshrs[free_id].filled := false;
+          clear_owners(next_mshrs[free_id].owners);
+          if next_tag.kind = SCHED then
+            join_slot(next_mshrs[free_id].owners, next_tag.slot, next_tag.stale);
+          elsif next_tag.kind = LEARN then
+            next_mshrs[free_id].owners.learn := true;
             next_lines[victim].held := true;
             next_learner.way := victim;
           end;
-          next_lru := other_way(victim);
-          next_mshrs[free_id].busy := true;
-          next_mshrs[free_id].addr := tag_stage.addr;
-          next_mshrs[free_id].way := victim;
-          next_mshrs[free_id].beats := 0;
-          next_mshrs[free_id].owner := tag_stage.kind;
-          if tag_stage.kind = SCHED then
-            next_mshrs[free_id].slot := tag_stage.slot;
-            next_mshrs[free_id].stale := next_tag.stale;
-          end;
-          next_mshrs[free_id].filled := false;
           advance := true;
-        elsif tag_stage.kind = PREFETCH then
+        elsif next_tag.kind = PREFETCH then
           advance := true;
         end;
       end;
     end;
 
     -- ADDRESS STAGE
-    -- The learner's lookup goes ahead of the scheduler's.
+    -- Learner lookup first, then a scheduler lookup, then a prefetch, which is dropped when not
+    -- taken.
     if advance then
       next_tag := next_address;
-      next_waited := false;
       clear_lookup(next_address);
+    end;
+    if !next_address.valid then
       if learner.state = L_ASK then
         next_address.valid := true;
         next_address.kind := LEARN;
         next_address.addr := learner.addr;
         next_learner.state := L_WAIT;
-      elsif offer = 2 then
-        next_address.valid := true;
-        next_address.kind := PREFETCH;
-        next_address.addr := offer;
-      elsif offer = 0 | offer = SLOT1_LOOKUP then
-        slot := offer = 0 ? 0 : 1;
+      elsif offer != OFFER_NONE then
         next_address.valid := true;
         next_address.kind := SCHED;
-        next_address.addr := slot;
-        next_address.slot := slot;
+        next_address.addr := offer;
+        next_address.slot := offer;
         next_address.stale := false;
-        next_live[slot] := true;
-        next_owed[slot] := true;
+        next_live[offer] := true;
+      elsif prefetch then
+        next_address.valid := true;
+        next_address.kind := PREFETCH;
+        next_address.addr := 2;
       end;
     end;
 
@@ -571,8 +699,6 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE do
     address_stage := next_address;
     lru := next_lru;
     live := next_live;
-    owed := next_owed;
-    waited_on := next_waited;
   end;
 end;
 
@@ -604,7 +730,8 @@ invariant "a valid line equals DRAM"
 
 invariant "readers never share a line with a write"
   forall w: way_t do
-    lines[w].state = WRITING -> !(lines[w].expanding | lines[w].streaming | lines[w].reserved)
+    lines[w].state = WRITING ->
+      !(lines[w].expanding | lines[w].streaming | served_from(w, mshrs, writeback))
   end;
 
 invariant "held line keeps the learner's address"
@@ -613,33 +740,52 @@ invariant "held line keeps the learner's address"
     (lines[learner.way].held & (lines[learner.way].state = VALID | lines[learner.way].state = WRITING)
      & lines[learner.way].addr = learner.addr);
 
+-- A live lookup is somewhere in the cache, so that a lost one is not hidden by its job ending.
+invariant "a live lookup is held"
+  forall s: slot_t do
+    live[s] ->
+      (address_stage.valid & address_stage.kind = SCHED & address_stage.slot = s
+       | tag_stage.valid & tag_stage.kind = SCHED & tag_stage.slot = s
+       | exists m: id_t do mshrs[m].busy & mshrs[m].owners.slots[s] end
+       | writeback.busy & writeback.owners.slots[s]
+       | expander.busy & expander.slot = s)
+  end;
+
 -- PROGRESS
 liveness "every request can complete"
   !address_stage.valid & !tag_stage.valid & !expander.busy & !stream.busy & !writeback.busy
-  & learner.state = L_IDLE & forall s: slot_t do !owed[s] end & forall m: id_t do !mshrs[m].busy end;
+  & learner.state = L_IDLE & forall s: slot_t do !live[s] end & forall m: id_t do !mshrs[m].busy end;
 
 -- REACHED SCENARIOS
-cover "lookup waits on a fill"
-  tag_stage.valid & waited_on & exists m: id_t do mshrs[m].busy & mshrs[m].addr = tag_stage.addr end;
+cover "a lookup joins a fill"
+  exists m: id_t do mshrs[m].busy & !mshrs[m].filled & exists s: slot_t do mshrs[m].owners.slots[s] end end;
+
+cover "two owners join one fill"
+  exists m: id_t do mshrs[m].busy & !mshrs[m].filled & mshrs[m].owners.learn & mshrs[m].owners.slots[0] end;
+
+cover "a lookup joins a write-back"
+  writeback.busy & has_owners(writeback.owners);
+
+cover "a failed write-back is read again for its owners"
+  exists m: id_t do mshrs[m].busy & mshrs[m].addr = 0 & has_owners(mshrs[m].owners) end
+  & committed[0] = 0 & memory[0] = 1;
+
+cover "fill owner waits for the expander"
+  expander.busy & exists m: id_t do mshrs[m].busy & mshrs[m].filled & exists s: slot_t do mshrs[m].owners.slots[s] end end;
+
+cover "commit waits for a fill owner"
+  learner.state = L_COMMIT & served_from(learner.way, mshrs, writeback);
 
 cover "every way pinned with a lookup in the tag stage"
-  tag_stage.valid & forall w: way_t do pinned(lines[w]) end;
+  tag_stage.valid & forall w: way_t do pinned(w, lines[w], mshrs, writeback) end;
 
 cover "prefetch into a full set beside the learner's line"
   tag_stage.valid & tag_stage.kind = PREFETCH & learner.state = L_HOLD & !learner_bad
   & forall w: way_t do lines[w].state = VALID & lines[w].addr != tag_stage.addr end;
 
-cover "commit waits for a reader"
-  learner.state = L_COMMIT & (lines[learner.way].expanding | lines[learner.way].reserved);
-
-cover "lookup waits on a write-back"
-  tag_stage.valid & exists w: way_t do lines[w].state = WRITING & lines[w].addr = tag_stage.addr end;
-
-cover "stale lookup in the expander"
-  expander.busy & expander.stale;
-
-cover "fill owner waits for the expander"
-  expander.busy & exists m: id_t do mshrs[m].busy & mshrs[m].filled & mshrs[m].owner = SCHED end;
+cover "lookup held behind a busy expander"
+  tag_stage.valid & tag_stage.kind = SCHED & expander.busy
+  & exists w: way_t do lines[w].state = VALID & lines[w].addr = tag_stage.addr end;
 
 cover "every register busy with a lookup in the tag stage"
   tag_stage.valid & forall m: id_t do mshrs[m].busy end;
