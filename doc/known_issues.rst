@@ -8,11 +8,16 @@ Missed targets
 
 - FER against floating-point BP (``make fer``): on 1,000 fixed-seed TLC middle-page frames with 3-bit reads at 20 iterations, the RTL fails 686 frames and the floating-point sum-product reference fails 63, which is 10.9 times against the required 1.5 times. The RTL matches the bit-exact model frame by frame, so the miss lies in the specified arithmetic. The operating point sits on a very steep waterfall, where a small gap to floating-point BP is worth many times the failures. A floating-point layered offset min-sum already fails 88 of these frames (1.4 times), which leaves almost nothing for quantization. Two attempts were made within the customer's formats. The first chose the table scale and the offset (the figure above). The second tried other tables, a channel LSB worth two APP LSBs, companded channel values and an offset that never zeroes a nonzero magnitude. Its best table for today's arithmetic gives 488 failures (7.7 times) in the bit-exact model and is not applied yet. Its best variant (companded channel values with the offset floor) gives 132 failures (2.1 times) and needs a change of the specified arithmetic. The channel model note gives every figure. Meeting the target needs wider formats than the customer fixed, which needs the customer's agreement.
 
+Failing tests
+-------------
+
+- ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of columns 128 to 141 are learned and promoted, but those of columns 142 and 143 never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches column 142 it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
+
 Features not yet built
 ----------------------
 
 - The defect-map cache, the mask expander and the AXI4 master are not built. The DRAM port is held idle, and every defect lookup behaves as if the codeword had no entry, so the mask step never applies a mask.
-- The stuck-cell learner is not built. The learn enable of a job is accepted and has no effect, and the learned flag of every completion is zero.
+- The stuck-cell learner is built and passes its unit tests, but it is not yet connected at the top level. Until it is, the learn enable of a job has no effect and the learned flag of every completion is zero.
 - The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
 - The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
 

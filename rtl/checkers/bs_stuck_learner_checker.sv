@@ -1,0 +1,306 @@
+// Handshake, ordering and committed-entry rules of the stuck-cell learner.
+module bs_stuck_learner_checker
+  import bs_pkg::*;
+  import bs_defect_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    start_valid,
+    input logic                    start_ready,
+    input logic [      SLOT_W-1:0] start_slot,
+    input key_t                    start_key,
+    input logic                    done_valid,
+    input logic                    done_learned,
+    input logic                    lookup_valid,
+    input logic                    lookup_ready,
+    input key_t                    lookup_key,
+    input logic                    answer_valid,
+    input entry_outcome_e          answer_outcome,
+    input logic                    beat_valid,
+    input logic                    commit_valid,
+    input logic                    commit_ready,
+    input logic [  AXI_DATA_W-1:0] commit_data,
+    input logic                    commit_last,
+    input logic                    commit_done,
+    input logic                    commit_error,
+    input logic                    abandon,
+    input logic                    stat_commit,
+    input logic                    stat_error
+);
+
+  // From the entry's arrival to the first commit beat or the abandon, the learner works without
+  // waiting on anyone: a probe, a scan, the selection, the merge and the CRC pass.
+  localparam int unsigned WORK_LIMIT = 1024;
+
+  typedef enum logic [2:0] {
+    PH_IDLE,
+    PH_LOOKUP,
+    PH_ANSWER,
+    PH_ENTRY,
+    PH_COMMIT,
+    PH_RESPONSE,
+    PH_FINISH
+  } phase_e;
+
+  phase_e phase_q;
+  logic   present_q;
+  logic   bad_q;
+  logic   learned_q;
+  logic   committed_q;
+  logic   [BEAT_INDEX_W:0] beats_in_q;
+  logic   [BEAT_INDEX_W:0] beats_out_q;
+
+  logic start;
+  logic lookup;
+  logic commit_beat;
+
+  assign start = start_valid && start_ready;
+  assign lookup = lookup_valid && lookup_ready;
+  assign commit_beat = commit_valid && commit_ready;
+
+  // HANDSHAKES
+  start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      start_valid && !start_ready |=> start_valid && $stable(
+      start_slot
+  ) && $stable(
+      start_key
+  ))
+  else $error("learner start changed before it was taken");
+
+  lookup_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      lookup_key
+  ))
+  else $error("learner lookup changed before it was taken");
+
+  commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid && !commit_ready |=>
+      commit_valid && $stable(
+      commit_data
+  ) && $stable(
+      commit_last
+  ))
+  else $error("commit beat changed before it was taken");
+
+  // ORDER
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q     <= PH_IDLE;
+      present_q   <= 1'b0;
+      bad_q       <= 1'b0;
+      learned_q   <= 1'b0;
+      committed_q <= 1'b0;
+      beats_in_q  <= '0;
+      beats_out_q <= '0;
+    end else begin
+      case (phase_q)
+        PH_IDLE: begin
+          if (start) begin
+            phase_q     <= PH_LOOKUP;
+            learned_q   <= 1'b0;
+            committed_q <= 1'b0;
+            beats_in_q  <= '0;
+            beats_out_q <= '0;
+          end
+        end
+        PH_LOOKUP: begin
+          if (lookup) phase_q <= PH_ANSWER;
+        end
+        PH_ANSWER: begin
+          if (answer_valid) begin
+            phase_q   <= PH_ENTRY;
+            present_q <= answer_outcome == ENTRY_PRESENT;
+            bad_q     <= answer_outcome == ENTRY_BAD;
+          end
+        end
+        PH_ENTRY, PH_COMMIT: begin
+          if (abandon) begin
+            phase_q <= PH_FINISH;
+          end else if (commit_beat) begin
+            phase_q     <= commit_last ? PH_RESPONSE : PH_COMMIT;
+            beats_out_q <= beats_out_q + 1'b1;
+          end
+        end
+        PH_RESPONSE: begin
+          if (commit_done) begin
+            phase_q     <= PH_FINISH;
+            committed_q <= 1'b1;
+            learned_q   <= !commit_error;
+          end
+        end
+        PH_FINISH: begin
+          if (done_valid) phase_q <= PH_IDLE;
+        end
+        default: phase_q <= PH_IDLE;
+      endcase
+      if (phase_q == PH_IDLE && start) begin
+        beats_in_q <= '0;
+      end else if (beat_valid) begin
+        beats_in_q <= beats_in_q + 1'b1;
+      end
+    end
+  end
+
+  start_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> phase_q == PH_IDLE)
+  else $error("learner took a start while a job was open");
+
+  lookup_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> phase_q == PH_LOOKUP)
+  else $error("lookup outside its step");
+
+  answer_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_valid |-> phase_q == PH_ANSWER)
+  else $error("answer without a waiting lookup");
+
+  beats_of_present :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_valid |-> phase_q == PH_ENTRY && present_q && 32'(beats_in_q) < ENTRY_BEATS)
+  else $error("entry beat outside a present answer");
+
+  commit_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_valid |-> (phase_q == PH_ENTRY || phase_q == PH_COMMIT) && !bad_q &&
+      (!present_q || 32'(beats_in_q) == ENTRY_BEATS))
+  else $error("commit outside its step, after a bad answer or before the entry arrived");
+
+  commit_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_beat |-> commit_last == (32'(beats_out_q) == ENTRY_BEATS - 1))
+  else $error("commit_last on beat %0d", beats_out_q);
+
+  abandon_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abandon |-> phase_q == PH_ENTRY && !commit_valid)
+  else $error("abandon outside its step");
+
+  response_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> phase_q == PH_RESPONSE)
+  else $error("write response without a commit");
+
+  done_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> phase_q == PH_FINISH)
+  else $error("done before the abandon or the write response");
+
+  learned_flag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done_valid |-> done_learned == (committed_q && learned_q))
+  else
+    $error(
+        "learned flag %b for a write-back %b with response OKAY %b",
+        done_learned,
+        committed_q,
+        learned_q
+    );
+
+  statistics :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stat_commit == (done_valid && committed_q && learned_q) &&
+      stat_error == (done_valid && committed_q && !learned_q))
+  else $error("learner statistics pulse out of step");
+
+  // WORK BOUND
+  logic [$clog2(WORK_LIMIT+1)-1:0] work_cycles_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || phase_q != PH_ENTRY || (present_q && 32'(beats_in_q) < ENTRY_BEATS)) begin
+      work_cycles_q <= '0;
+    end else if (32'(work_cycles_q) < WORK_LIMIT) begin
+      work_cycles_q <= work_cycles_q + 1'b1;
+    end
+  end
+
+  work_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(work_cycles_q) < WORK_LIMIT)
+  else $error("learner held its line for %0d cycles without committing", WORK_LIMIT);
+
+  // COMMITTED ENTRY
+  // The CRC runs over the beats as they are taken, with the CRC field of the header taken as zero.
+  function automatic logic [15:0] crc_step(logic [15:0] crc, logic [AXI_DATA_W-1:0] data);
+    for (int byte_index = 0; byte_index < AXI_DATA_W / 8; byte_index++) begin
+      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+        if (crc[15] ^ data[8*byte_index+bit_index]) crc = (crc << 1) ^ 16'h1021;
+        else crc = crc << 1;
+      end
+    end
+    return crc;
+  endfunction
+
+  entry_header_t              header_q;
+  logic          [15:0]       crc_q;
+  logic          [POSITION_W:0] last_position_q;  // one above the previous slot's position
+  slot_beat_t                 slots;
+  entry_header_t              header;
+  logic          [15:0]       crc_next;
+  logic                       slots_ascending;
+  logic                       slots_clear;
+  int                         slot_base;
+
+  assign header = commit_data;
+  assign slots = commit_data;
+  assign slot_base = SLOTS_PER_BEAT * (32'(beats_out_q) - 1);
+
+  always_comb begin
+    logic [AXI_DATA_W-1:0] crc_data;
+    logic [POSITION_W:0] floor;
+    crc_data = commit_data;
+    if (beats_out_q == '0) crc_data[AXI_DATA_W-1-:16] = '0;
+    crc_next = crc_step((beats_out_q == '0) ? 16'hFFFF : crc_q, crc_data);
+    slots_ascending = 1'b1;
+    slots_clear = 1'b1;
+    floor = last_position_q;
+    for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
+      if (slot_base + lane < 32'(header_q.count)) begin
+        if ({1'b0, slots[lane].position} < floor || 32'(slots[lane].position) >= CODE_BITS ||
+            slots[lane].reserved != '0) begin
+          slots_ascending = 1'b0;
+        end
+        floor = {1'b0, slots[lane].position} + 1'b1;
+      end else if (slots[lane] != '0) begin
+        slots_clear = 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit_beat) begin
+      crc_q <= crc_next;
+      if (beats_out_q == '0) begin
+        header_q        <= header;
+        last_position_q <= '0;
+      end else begin
+        for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
+          if (slot_base + lane < 32'(header_q.count)) begin
+            last_position_q <= {1'b0, slots[lane].position} + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  header_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_beat && beats_out_q == '0 |->
+      header.valid && 32'(header.count) <= ENTRY_SLOTS && 32'(header.next_column) < NUM_COLS &&
+      header.reserved_low == '0 && header.reserved_mid == '0 && header.reserved_high == '0)
+  else $error("committed header %h out of format", commit_data);
+
+  slots_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_beat && beats_out_q != '0 |-> slots_ascending && slots_clear)
+  else
+    $error(
+        "committed slot beat %0d out of order, out of range or not clear: %h",
+        beats_out_q,
+        commit_data
+    );
+
+  crc_correct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_beat && commit_last |-> crc_next == header_q.crc)
+  else $error("committed CRC-16 %h, computed %h", header_q.crc, crc_next);
+
+endmodule
