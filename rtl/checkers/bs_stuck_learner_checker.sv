@@ -50,6 +50,7 @@ module bs_stuck_learner_checker
   logic   [BEAT_INDEX_W:0] beats_in_q;
   logic   [BEAT_INDEX_W:0] beats_out_q;
 
+  key_t   job_key_q;
   logic start;
   logic lookup;
   logic commit_beat;
@@ -57,6 +58,10 @@ module bs_stuck_learner_checker
   assign start = start_valid && start_ready;
   assign lookup = lookup_valid && lookup_ready;
   assign commit_beat = commit_valid && commit_ready;
+
+  always_ff @(posedge clk) begin
+    if (start) job_key_q <= start_key;
+  end
 
   // HANDSHAKES
   start_held :
@@ -170,7 +175,7 @@ module bs_stuck_learner_checker
   commit_length :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_beat |-> commit_last == (32'(beats_out_q) == ENTRY_BEATS - 1))
-  else $error("commit_last on beat %0d", beats_out_q);
+  else $error("commit_last on beat %0d", $sampled(beats_out_q));
 
   abandon_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -191,9 +196,15 @@ module bs_stuck_learner_checker
   else
     $error(
         "learned flag %b for a write-back %b with response OKAY %b",
-        done_learned,
-        committed_q,
-        learned_q
+        $sampled(
+            done_learned
+        ),
+        $sampled(
+            committed_q
+        ),
+        $sampled(
+            learned_q
+        )
     );
 
   statistics :
@@ -229,7 +240,8 @@ module bs_stuck_learner_checker
     return crc;
   endfunction
 
-  entry_header_t              header_q;
+  logic [SLOT_COUNT_W-1:0]     header_count_q;
+  logic [15:0]                 header_crc_q;
   logic          [15:0]       crc_q;
   logic          [POSITION_W:0] last_position_q;  // one above the previous slot's position
   slot_beat_t                 slots;
@@ -253,7 +265,7 @@ module bs_stuck_learner_checker
     slots_clear = 1'b1;
     floor = last_position_q;
     for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
-      if (slot_base + lane < 32'(header_q.count)) begin
+      if (slot_base + lane < 32'(header_count_q)) begin
         if ({1'b0, slots[lane].position} < floor || 32'(slots[lane].position) >= CODE_BITS ||
             slots[lane].reserved != '0) begin
           slots_ascending = 1'b0;
@@ -269,11 +281,12 @@ module bs_stuck_learner_checker
     if (commit_beat) begin
       crc_q <= crc_next;
       if (beats_out_q == '0) begin
-        header_q        <= header;
+        header_count_q  <= header.count;
+        header_crc_q    <= header.crc;
         last_position_q <= '0;
       end else begin
         for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
-          if (slot_base + lane < 32'(header_q.count)) begin
+          if (slot_base + lane < 32'(header_count_q)) begin
             last_position_q <= {1'b0, slots[lane].position} + 1'b1;
           end
         end
@@ -284,23 +297,23 @@ module bs_stuck_learner_checker
   header_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_beat && beats_out_q == '0 |->
-      header.valid && 32'(header.count) <= ENTRY_SLOTS && 32'(header.next_column) < NUM_COLS &&
+      header.valid && header.key == job_key_q && 32'(header.count) <= ENTRY_SLOTS && 32'(header.next_column) < NUM_COLS &&
       header.reserved_low == '0 && header.reserved_mid == '0 && header.reserved_high == '0)
-  else $error("committed header %h out of format", commit_data);
+  else $error("committed header %h out of format", $sampled(commit_data));
 
   slots_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_beat && beats_out_q != '0 |-> slots_ascending && slots_clear)
-  else
-    $error(
-        "committed slot beat %0d out of order, out of range or not clear: %h",
-        beats_out_q,
-        commit_data
-    );
+  else $error("slot beat %0d out of order or not clear", $sampled(beats_out_q));
 
   crc_correct :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_beat && commit_last |-> crc_next == header_q.crc)
-  else $error("committed CRC-16 %h, computed %h", header_q.crc, crc_next);
+      commit_beat && commit_last |-> crc_next == header_crc_q)
+  else $error("committed CRC-16 %h, computed %h", $sampled(header_crc_q), $sampled(crc_next));
+
+  // The overflow count depends on the old entry, which the testbench's model checks.
+  logic unused_fields;
+
+  assign unused_fields = ^header.overflow;
 
 endmodule

@@ -28,7 +28,7 @@ Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD control
 - Layered offset min-sum decoder, one circulant per cycle across 256 lanes, with compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
 - Output formatter with the outer CRC-32 check and a status beat per job.
 
-The defect-map cache and the stuck-cell learner are specified but not built. The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
+The defect-map cache is specified but not built. The stuck-cell learner is built and tested as a unit but not yet connected at the top level. The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
