@@ -22,6 +22,7 @@ module bs_learn_select
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_W + 1);
   localparam int unsigned TOTAL_W = $clog2(CANDIDATES + 1);
   localparam int unsigned BIT_W = $clog2(SORT_KEY_W);
+  localparam int unsigned PADDED_KEY_W = 2 ** BIT_W;
 
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -35,6 +36,7 @@ module bs_learn_select
   logic [CANDIDATES-1:0]                        equal_q;
   logic [CANDIDATES-1:0]                        key_bit_q;
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0]         group_count_q;
+  logic [CANDIDATES-1:0][PADDED_KEY_W-1:0]      padded_key;  // zero above the key
   logic [CANDIDATES-1:0]                        key_bit;
   logic [CANDIDATES-1:0]                        at_least;
   logic [GROUPS-1:0][GROUP_COUNT_W-1:0]         group_count;
@@ -44,7 +46,8 @@ module bs_learn_select
   // COUNT
   always_comb begin
     for (int index = 0; index < CANDIDATES; index++) begin
-      key_bit[index] = candidate_key[index][bit_q];
+      padded_key[index] = PADDED_KEY_W'(candidate_key[index]);
+      key_bit[index] = padded_key[index][bit_q];
     end
     at_least = above_q | (equal_q & key_bit);
     for (int group = 0; group < GROUPS; group++) begin

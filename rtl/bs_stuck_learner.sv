@@ -352,13 +352,18 @@ module bs_stuck_learner
   end
 
   // BEATS
-  logic [AXI_DATA_W-1:0] beat_data;
+  localparam int unsigned SLOT_BEAT_W = $clog2(ENTRY_BEATS - 1);
+
+  logic       [AXI_DATA_W-1:0]        beat_data;
+  slot_beat_t [ENTRY_BEATS-2:0]        merged_beats;
+
+  assign merged_beats = merged_slot;
 
   always_comb begin
     if (beat_q == '0) begin
       beat_data = header_q;
     end else begin
-      beat_data = merged_slot[SLOTS_PER_BEAT*(32'(beat_q)-1)+:SLOTS_PER_BEAT];
+      beat_data = merged_beats[SLOT_BEAT_W'(beat_q-1'b1)];
     end
   end
 
