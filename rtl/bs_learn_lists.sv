@@ -209,19 +209,41 @@ module bs_learn_lists
   logic                            take_old;
   logic                            take_new;
   defect_slot_t                    taken_slot;
+  logic                            old_lower_q;  // old head below new head
 
   assign old_ready = merge_active_q && old_left_q != '0;
   assign new_ready = merge_active_q && new_left_q != '0;
   assign old_drop = old_ready && !old_keep_q[0];
   assign new_drop = new_ready && !new_keep_q[0];
-  assign take_old = !old_drop && !new_drop && old_ready &&
-      (!new_ready || old_slot_q[0].position < new_slot_q[0].position);
+  assign take_old = !old_drop && !new_drop && old_ready && (!new_ready || old_lower_q);
   assign take_new = !old_drop && !new_drop && new_ready && !take_old;
   assign old_shift = old_drop || take_old;
   assign new_shift = new_drop || take_new;
   assign taken_slot = take_old ? slot_of(old_slot_q[0].position, old_slot_q[0].stuck,
       old_slot_q[0].count, old_slot_q[0].age) :
       slot_of(new_slot_q[0].position, new_slot_q[0].stuck, HIT_COUNT_W'(1), '0);
+
+  // HEAD ORDER
+  // The order of every pair of heads the next cycle can hold is found ahead, so the shift decision
+  // does not wait on a 16-bit compare before it fans out to both lists.
+  logic [1:0][1:0] head_lower;  // [old shifted][new shifted]
+
+  always_comb begin
+    for (int old_step = 0; old_step < 2; old_step++) begin
+      for (int new_step = 0; new_step < 2; new_step++) begin
+        head_lower[old_step][new_step] =
+            old_slot_q[old_step].position < new_slot_q[new_step].position;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_start) begin
+      old_lower_q <= head_lower[0][0];
+    end else begin
+      old_lower_q <= head_lower[old_shift][new_shift];
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -140,6 +140,27 @@ module bs_stuck_learner
     end
   end
 
+  // Slot beats are written into the lists a cycle after they arrive, so the port's input delay
+  // does not meet the write select of the old list.
+  logic                    capture_q;
+  logic [BEAT_INDEX_W-1:0] capture_beat_q;
+  logic [AXI_DATA_W-1:0]   capture_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_q <= 1'b0;
+    end else begin
+      capture_q <= capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      capture_beat_q <= entry.beat_index;
+      capture_data_q <= entry.beat_data;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (state_q == ST_LOOKUP) begin
       beats_seen_q <= '0;
@@ -291,9 +312,9 @@ module bs_stuck_learner
       .rst_n            (rst_n),
       .promote_threshold(promote_threshold_q),
       .age_limit        (age_limit_q),
-      .capture_valid    (capture),
-      .capture_beat     (entry.beat_index),
-      .capture_data     (entry.beat_data),
+      .capture_valid    (capture_q),
+      .capture_beat     (capture_beat_q),
+      .capture_data     (capture_data_q),
       .init             (scan_start_q),
       .init_count       (old_count_q),
       .probe_valid      (probe_valid),
