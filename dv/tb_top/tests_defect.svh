@@ -554,9 +554,10 @@ task automatic test_defect_reset();
     defect_write_entry(keys[i], defect_stuck_entry(keys[i], i, 32, 0));
     flow_submit(flow_new_tag(), keys[i], PAGE_LOWER, STEP_MASK, STEP_MASK);
   end
-  while (dram.reads_open() < 3) @(posedge clk);
   wait_cycles(DEFECT_SLOW_FILL + 40);
-  if (dram.reads_open() == 0) tb_error("no fill in flight at reset");
+  if (dram.reads_open() == 0 || dram.read_beats == 0)
+    tb_error($sformatf("%0d fills in flight and %0d beats delivered at reset, the test needs both",
+                       dram.reads_open(), dram.read_beats));
   reset_dut(3);
   dram.inject_stray_response(3'd0);
   dram.set_latency(4, 80);
