@@ -216,6 +216,8 @@ package bs_ref_regs_pkg;
       foreach (stat[index]) begin
         if (index < STAT_DEFECT_BAD) stat_mask[index] = '0;
       end
+      stat_mask[STAT_DEFECT_HITS] = '0;
+      stat_mask[STAT_DEFECT_MISSES] = '0;
     endfunction
 
     // DECODE
@@ -353,6 +355,8 @@ package bs_ref_regs_pkg;
         stat_mask[index] = '1;
       end
       stat_mask[STAT_STALL_CYCLES] = '0;
+      stat_mask[STAT_DEFECT_HITS] = '0;  // prefetches and lookups, not in the completions
+      stat_mask[STAT_DEFECT_MISSES] = '0;
       stat[STAT_TID_DROPS] = tid_drops;
       if (tid_drops != 0) irq_sticky[IRQ_SENSE_ERROR] = 1'b1;
       foreach (entries[index]) begin
