@@ -102,8 +102,34 @@ Top-level tests
      - jobs on the Gaussian channel model with stuck cells, including stuck values that match the data
    * - ``throughput_top``
      - back-to-back hard jobs at 10 iterations with early termination off, cycles a codeword against 6,547
+   * - ``learn_promote``
+     - cells stuck against the data, promoted after ``LEARN_CFG.PROMOTE`` retried jobs of one page (at 3 and at 5), and the next read of the page fails its 3-bit decode and decodes masked
+   * - ``learn_matching``
+     - cells stuck at the written value are never evidence, and slots on them only age, promoted or not
+   * - ``learn_opposite``
+     - evidence against a slot's stuck value restarts it at count 1, promoted or not, and the scan column wraps from 143 to 0
+   * - ``learn_ageing``
+     - unpromoted slots without evidence age by one a job and are dropped at ``AGE_LIMIT`` (set to 3), promoted slots stay, and dropped slots do not count as overflow
+   * - ``learn_capacity``
+     - a full list meets 90 new positions: 64 taken in scan order from the entry's scan column, survivors by promoted, count, age and position, the overflow count saturating
+   * - ``learn_parity_columns``
+     - more than 64 consistent errors a job, with cells stuck in block columns 128 to 143 that are taken once the scan column reaches them and then promoted (DR5)
+   * - ``learn_miscorrection``
+     - the all-ones codeword read from pages that are not erased decodes with zero syndrome and fails the CRC-32, and nothing is written to the table
+   * - ``learn_write_error``
+     - a write-back answered with an error: ``LEARN_ERRORS``, ``DEFECT_ERROR``, learned flag clear, and the next run reads the old entry from DRAM again
+   * - ``learn_set_race``
+     - learning and mask-step jobs on nine keys of one cache set with slow DRAM, so that prefetches fill and evict the set while the learner holds its line (R3, DR4)
+   * - ``learn_two_jobs``
+     - learning and mask-step jobs on one codeword, whose commits move counts but keep the promoted set, so every mask expansion overlapping a commit must give the same mask (DR4)
+   * - ``learn_reset``
+     - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
+   * - ``learn_promote_then_mask``
+     - the learner promotes 48 stuck cells of a page over three jobs, after which reads of the worn page fail their 3-bit decode and decode with the mask
 
-Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, the completion entry equals the status beat, and the DRAM port stays idle.
+Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
+
+Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run.
 
 Targets
 -------
@@ -118,8 +144,8 @@ Targets
      - ``dec_throughput`` and ``throughput_top`` (in ``make test``)
    * - FER at most 1.5 times floating-point BP
      - ``make fer``
-   * - mask-assisted FER
-     - not measurable until the defect-map cache and learner exist
+   * - mask-assisted FER with 32 learned stuck cells, at most half the unmasked failures
+     - ``make mask-fer``
    * - a defect-map hit adds no cycle
      - not measurable until the defect-map cache exists
 

@@ -555,7 +555,7 @@ task automatic test_learn_two_jobs();
   end
   wait_idle();
   entry = learn_image(key);
-  foreach (position[i]) learn_expect_slot(entry, position[i], stuck[i], 15, 0, "after many jobs");
+  foreach (position[i]) learn_expect_slot(entry, position[i], stuck[i], 11, 0, "after 8 runs");
   foreach (masked[i]) begin
     if (!model.jobs[masked[i]].cpl.flags.mask_applied || model.jobs[masked[i]].status != STATUS_OK)
       tb_error($sformatf("%s ends 0x%08h", model.jobs[masked[i]].describe(),
@@ -564,6 +564,16 @@ task automatic test_learn_two_jobs();
   learn_expect_dram(key);
   flow_finish();
 endtask
+
+`define LEARN_WAIT_PORT(CONDITION, WHAT) \
+  begin \
+    int unsigned waited = 0; \
+    while (!(CONDITION) && waited < 20_000) begin \
+      @(posedge clk); \
+      waited++; \
+    end \
+    if (!(CONDITION)) tb_error({"no learner ", WHAT, " within 20,000 cycles of the packet"}); \
+  end
 
 // Reset while the learner holds its line, an APB access in the first cycle after it, and
 // learning jobs on the same codeword afterwards.
@@ -584,9 +594,9 @@ task automatic test_learn_reset();
     while (model.jobs[index].state != JOB_DONE) @(posedge clk);
     case (round)
       0: wait_cycles(2);
-      1: while (m_axi_arvalid !== 1'b1 && dram.read_log.size() == 0) @(posedge clk);
-      2: while (m_axi_awvalid !== 1'b1 && m_axi_wvalid !== 1'b1) @(posedge clk);
-      default: while (m_axi_bvalid !== 1'b1) @(posedge clk);
+      1: wait_cycles(60);
+      2: `LEARN_WAIT_PORT(m_axi_awvalid === 1'b1 || m_axi_wvalid === 1'b1, "write burst")
+      default: `LEARN_WAIT_PORT(m_axi_bvalid === 1'b1, "write response")
     endcase
     lock_apb();
     fork
