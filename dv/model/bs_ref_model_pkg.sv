@@ -942,7 +942,6 @@ package bs_ref_model_pkg;
       result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
       learn_runs++;
       count_learner_lookup();
-      if (outcome == LOOKUP_BAD) job.cpl.flags.defect_bad = 1'b1;
       note($sformatf("%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
                      job.describe(), result.write ? "write" : "abandon", result.evidence_count,
                      result.hits, result.flips, result.dropped_age, result.added,

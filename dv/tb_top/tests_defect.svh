@@ -659,6 +659,149 @@ task automatic test_defect_random();
   flow_expect_count("OK with a mask", flow_count(STATUS_OK, STEP_MASK), 1);
 endtask
 
+// A stale lookup still in the cache when the slot's generation comes round to its value again.
+// The next lookup of the slot waits for the stale result, so the new job sees only its own entry.
+task automatic test_defect_generation_wrap();
+  logic [29:0] key_stale;
+  logic [29:0] key_plain;
+  logic [29:0] key;
+  bs_ref_job   stale_job;
+  bs_ref_job   plain_job;
+  defect_setup();
+  key_stale = flow_new_key();
+  key_plain = flow_new_key();
+  defect_page(key_stale, 1);
+  defect_page(key_plain, 2);
+  defect_write_entry(key_stale, defect_stuck_entry(key_stale, 1, 64, 0));
+  dram.set_latency(600_000, 600_000);
+
+  // the 3-bit decode passes, so the lookup outlives its job
+  flow_submit(flow_new_tag(), key_stale, PAGE_LOWER, STEP_SOFT3, STEP_MASK);
+  wait_idle();
+  stale_job = defect_last_job();
+  for (int n = 0; n < 63; n++) begin
+    key = flow_new_key();
+    defect_page(key, n % 8, RBER_CLEAN);
+    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    wait_idle();
+  end
+  if (dram.reads_open() == 0) tb_error("the stale fill ended before the generation wrapped");
+  flow_submit(flow_new_tag(), key_plain, PAGE_LOWER, STEP_MASK, STEP_MASK);
+  flow_finish();
+  plain_job = defect_last_job();
+  if (plain_job.record.tid != stale_job.record.tid)
+    tb_error($sformatf("identifiers 0x%02h and 0x%02h differ, the wrap was not reached",
+                       stale_job.record.tid, plain_job.record.tid));
+  defect_expect_job(stale_job, STATUS_OK, 1'b0, 1'b0);
+  defect_expect_job(plain_job, STATUS_OK, 1'b0, 1'b0);
+endtask
+
+// A prefetch whose entry is filling completes at once and never holds up a lookup behind it.
+task automatic test_defect_prefetch_no_wait();
+  logic [29:0] key_cached;
+  logic [29:0] key_slow;
+  defect_setup();
+  key_cached = flow_new_key();
+  key_slow = flow_new_key();
+  defect_page(key_cached, 3);
+  defect_page(key_slow, 4, RBER_CLEAN);
+  defect_write_entry(key_cached, defect_stuck_entry(key_cached, 3, 20, 0));
+  flow_submit(flow_new_tag(), key_cached, PAGE_LOWER, STEP_MASK, STEP_MASK);
+  wait_idle();
+
+  dram.set_latency(200_000, 200_000);
+  for (int n = 0; n < 3; n++) begin
+    flow_submit(flow_new_tag(), key_slow, PAGE_LOWER, STEP_HARD, STEP_MASK);
+    wait_idle();
+  end
+  flow_submit(flow_new_tag(), key_cached, PAGE_MIDDLE, STEP_MASK, STEP_MASK);
+  wait_idle(150_000);
+  if (dram.reads_open() != 1) tb_error("the slow fill is not the one read in flight");
+  defect_expect_job(defect_last_job(), STATUS_OK, 1'b1, 1'b0);
+  dram.set_latency(4, 80);
+  flow_finish();
+endtask
+
+// A learning job whose entry is dropped, among misses of other jobs into the same set.
+task automatic test_defect_learner_bad_fill();
+  logic [29:0]  keys[5];
+  bit           used[logic [39:0]];
+  entry_beats_t beats;
+  int unsigned  set;
+  logic         err;
+  defect_setup();
+  flow_set_iter_limits(1, 20, 20, 20);
+  set = $urandom_range(CACHE_SETS - 1);
+  for (int round = 0; round < 3; round++) begin
+    dram.set_latency(20 + 200 * round, 400 + 400 * round);
+    foreach (keys[i]) begin
+      keys[i] = defect_key_in_set(set, used);
+      defect_page(keys[i], i + 5 * round, RBER_SOFT2);
+      encode_entry(defect_stuck_entry(keys[i], i + 5 * round, 12, 0), beats);
+      if (i == 0) defect_corrupt(beats, CORRUPT_FLIP, $urandom_range(ENTRY_BEATS - 1));
+      defect_write_beats(model.key_entry_address(keys[i]), beats);
+    end
+    submit_job(flow_new_tag(), keys[0], 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
+    if (err !== 1'b0) tb_error("JOB_SUBMIT of the learning job refused");
+    for (int i = 1; i < 5; i++) flow_submit(flow_new_tag(), keys[i], PAGE_LOWER, STEP_MASK, STEP_MASK);
+    wait_idle();
+    for (int i = 0; i < 4; i++)
+      defect_expect_job(model.jobs[model.jobs.size()-4+i], STATUS_OK, 1'b1, 1'b0);
+  end
+  flow_finish();
+endtask
+
+// Fills that end while the expander serves a run of hits still get their mask.
+task automatic test_defect_fill_vs_hits();
+  logic [29:0] hot[2];
+  logic [29:0] key;
+  defect_setup();
+  sink.ready_pct = 100;
+  foreach (hot[i]) begin
+    hot[i] = flow_new_key();
+    defect_page(hot[i], 6 + i);
+    defect_write_entry(hot[i], defect_stuck_entry(hot[i], 6 + i, 64, 0));
+    flow_submit(flow_new_tag(), hot[i], PAGE_LOWER, STEP_MASK, STEP_MASK);
+  end
+  wait_idle();
+  for (int n = 0; n < 8; n++) begin
+    dram.set_latency(50 + 150 * n, 100 + 150 * n);
+    key = flow_new_key();
+    defect_page(key, 10 + n);
+    defect_write_entry(key, defect_stuck_entry(key, 10 + n, 32, 0));
+    flow_submit(flow_new_tag(), key, PAGE_UPPER, STEP_MASK, STEP_MASK);
+    for (int i = 0; i < 5; i++) flow_submit(flow_new_tag(), hot[i%2], PAGE_LOWER, STEP_MASK, STEP_MASK);
+  end
+  flow_finish();
+  foreach (model.jobs[i]) begin
+    if (model.jobs[i].serial >= flow_serial_base + 2 && !model.jobs[i].cpl.flags.mask_applied)
+      tb_error($sformatf("%s ran without its mask", model.jobs[i].describe()));
+  end
+endtask
+
+// Results that arrive around the cycle their job leaves the slot, at a sweep of fill latencies.
+task automatic test_defect_result_at_end();
+  logic [29:0] key_ending;
+  logic [29:0] key_next;
+  defect_setup();
+  sink.ready_pct = 100;
+  flash.gap_pct = 0;
+  for (int n = 0; n < 12; n++) begin
+    key_ending = flow_new_key();
+    key_next = flow_new_key();
+    defect_page(key_ending, n, RBER_CLEAN);
+    defect_page(key_next, n + 1);
+    defect_write_entry(key_ending, defect_stuck_entry(key_ending, n, 64, 0));
+    dram.set_latency(1500 + 250 * n, 1500 + 250 * n);
+    flow_submit(flow_new_tag(), key_ending, PAGE_LOWER, STEP_SOFT3, STEP_MASK);
+    flow_submit(flow_new_tag(), key_next, PAGE_LOWER, STEP_MASK, STEP_MASK);
+    wait_idle();
+    defect_expect_job(model.jobs[model.jobs.size()-2], STATUS_OK, 1'b0, 1'b0);
+    defect_expect_job(defect_last_job(), STATUS_OK, 1'b0, 1'b0);
+  end
+  flow_finish();
+endtask
+
 `BS_TEST("defect_hit", test_defect_hit)
 `BS_TEST("defect_miss", test_defect_miss)
 `BS_TEST("defect_wait_fill", test_defect_wait_fill)
@@ -674,3 +817,8 @@ endtask
 `BS_TEST("defect_reset", test_defect_reset)
 `BS_TEST("defect_hit_no_cycle", test_defect_hit_no_cycle)
 `BS_TEST("defect_random", test_defect_random)
+`BS_TEST("defect_generation_wrap", test_defect_generation_wrap)
+`BS_TEST("defect_prefetch_no_wait", test_defect_prefetch_no_wait)
+`BS_TEST("defect_learner_bad_fill", test_defect_learner_bad_fill)
+`BS_TEST("defect_fill_vs_hits", test_defect_fill_vs_hits)
+`BS_TEST("defect_result_at_end", test_defect_result_at_end)
