@@ -26,7 +26,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A job whose first step is mask-assisted gets a slot that still holds another codeword's planes and decodes them under its own tag.
      - high
      - The mask step uses only this job's own 3-bit read and issues one if none is held. A submit with the first step after the last is refused.
-     - top test ``flow_mask_start``
+     - top tests ``flow_mask_start`` and ``defect_slot_reuse``
    * - DR4
      - The learner rewrites a cache line in place while the mask expander streams it for another job on the same codeword, so the expander sees old and new slots mixed.
      - medium
@@ -51,7 +51,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A job's defect lookup is still pending when the job ends in error, and the slot's next job gets the old mask or is marked ready while its own mask is still being written.
      - medium
      - Lookups and results carry {slot, generation}, and stale results are discarded.
-     - not built yet, the test is in the test plan
+     - top tests ``defect_stale_lookup``, ``defect_result_at_end`` and ``defect_generation_wrap``
    * - DR9
      - The check-node magnitude equals the APP range. A saturated APP of 31 with an old message of 30 leaves Q = 1, and error-free frames collapse to sign flips.
      - high
@@ -66,7 +66,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The defect-table index was a hash modulo a programmable size, which is a divide on signals.
      - medium
      - The table holds a power of two entries and the hash is masked.
-     - not built yet, the test is in the test plan
+     - top test ``defect_table_size``
    * - R1
      - The engine alone is reset while a sense request is outstanding. Generation numbers restart, so the next job's request carries the same identifier, and the old packet is accepted as its data.
      - high

@@ -12,6 +12,7 @@ Failing tests
 -------------
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet.
+- ``defect_generation_wrap`` (xfail): a lookup that outlives its job is still waiting for a slow fill when 64 later requests of the slot bring the generation back to its value. The next job on a key without an entry is then decoded with the old job's mask and reports the mask applied. The scheduler must not send a slot's lookup while an earlier result of that slot is still to come.
 
 Features not yet built
 ----------------------
@@ -29,7 +30,9 @@ Verification weaknesses
 - The top-level testbench does not check that ready slots reach the decoder in ready order or that the formatter serves slots in request order. ``STALL_CYCLES`` is measured but never predicted, and statistics are compared only when the block is idle.
 - The flash model keeps 64 cycles clear on each side of the sense timeout, so an off-by-one in the timer would not be caught.
 - The same-cycle rules of the interface note (a take meeting a submit, a push meeting a pop) are reached only by chance, and statistic saturation is not tested.
-- The DRAM slave model's read and write paths have not been exercised, because the port is idle.
+- Hit and miss counts depend on cache timing, so ``DEFECT_HITS`` is checked only within bounds, and exactly only in ``defect_hit``. A prefetch that the block drops when it should not is therefore caught only through the read counts of the directed tests.
+- The defect-bad flag of a job that ends before it needs its lookup result is accepted either way, because the specification does not say whether a result that arrives before the status beat is taken.
+- The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends) are reached by choice of latencies, not forced at the cycle, and the tests cannot see whether the exact cycle was hit.
 - The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
 

@@ -126,10 +126,40 @@ Top-level tests
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
      - the learner promotes 48 stuck cells of a page over three jobs, after which reads of the worn page fail their 3-bit decode and decode with the mask
+   * - ``defect_hit``, ``defect_miss``
+     - a second job on one codeword hits (exactly one read, three hits), and misses of every lookup outcome: present, absent, another key's entry, no promoted slot
+   * - ``defect_wait_fill``
+     - two jobs on one codeword and two keys sharing an entry, each pair answered by one slow read
+   * - ``defect_eight_reads``
+     - prefetches of twelve entries in different sets with DRAM held, so exactly eight reads are open and the rest are dropped
+   * - ``defect_pinned_set``
+     - four slow fills pin a set, the fifth entry's prefetch is dropped and its lookup waits until a way is free
+   * - ``defect_corrupt``
+     - an entry with one flipped bit in each of the 17 beats, a bad slot count, slots out of order, a position out of range and a bad scan column, each dropped with ``DEFECT_BAD``, the defect-bad flag and ``DEFECT_ERROR``
+   * - ``defect_axi_error``
+     - error responses on every beat, the first, the last and a middle beat of a good entry
+   * - ``defect_capacity``, ``defect_stuck_match``
+     - 64 slots including positions 0 and 36,863, some unpromoted, and stuck values equal to the written data, masked all the same
+   * - ``defect_slot_reuse``
+     - a job that starts at the mask step in the slot a masked job just left decodes unmasked (DR3)
+   * - ``defect_stale_lookup``, ``defect_result_at_end``
+     - a lookup that outlives its timed-out job, and results that arrive around the end of their job at a sweep of fill latencies, never reach the slot's next job (DR8)
+   * - ``defect_generation_wrap``
+     - a stale lookup still waiting when the slot's generation comes round to its value again
+   * - ``defect_table_size``
+     - every ``DEFECT_SIZE`` from 0 to 20, two reserved sizes and bases that wrap at 2^40, every read address checked (DR11)
+   * - ``defect_reset``
+     - reset with fills in flight, their remaining beats and a write response delivered after reset, then changed entries at the same addresses
+   * - ``defect_prefetch_no_wait``, ``defect_fill_vs_hits``, ``defect_learner_bad_fill``
+     - a prefetch of a filling entry never holds up a hit, fills that end during a run of hits, a learning job whose entry is dropped among misses into its set
+   * - ``defect_hit_no_cycle``
+     - with early termination off, a masked decode on a hit takes as many cycles from the last sense beat to the first output beat as the unmasked decode of the same planes
+   * - ``defect_random``
+     - good, corrupted, erroring and absent entries among ordinary jobs with sense faults and backpressure on every port, three seeds
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
-Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run.
+Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups and the lookups with every prefetch, because hits depend on cache timing.
 
 Targets
 -------
@@ -147,7 +177,7 @@ Targets
    * - mask-assisted FER with 32 learned stuck cells, at most half the unmasked failures
      - ``make mask-fer``
    * - a defect-map hit adds no cycle
-     - not measurable until the defect-map cache exists
+     - ``defect_hit_no_cycle`` (in ``make test``)
 
 Planned for the defect map
 --------------------------
@@ -156,7 +186,4 @@ These tests are specified now and are written with the units:
 
 - two jobs on one codeword with the learner's commit and a mask expansion overlapping, with a checker that every expanded mask is ascending and complete (DR4)
 - the learner with stuck cells in block columns 128 to 143 at a high error rate, and an entry at capacity (DR5)
-- a truncated job with a slow DRAM fill, followed by a mask-step job in the same slot (DR8)
-- a sweep of the table size with every AXI address checked against the model (DR11)
 - a prefetch that misses in the set of the learner's line while the learner builds its entry (R3)
-- a corrupted DRAM entry, an AXI error response, and a stuck cell whose stuck value matches the written data
