@@ -559,6 +559,7 @@ task automatic test_defect_reset();
     tb_error($sformatf("%0d fills in flight and %0d beats delivered at reset, the test needs both",
                        dram.reads_open(), dram.read_beats));
   reset_dut(3);
+  defect_expect_stat(STAT_DEFECT_MISSES, 0);
   dram.inject_stray_response(3'd0);
   dram.set_latency(4, 80);
   wait_cycles(200);
