@@ -487,3 +487,51 @@ On these frames the reference fails 63 and the fixed-point model 686.
 The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok`` per frame. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count or a file is missing or short. With ``--exact`` it also fails on any frame whose line differs from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
 
 ``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. On the current RTL it reports 686 failures against 63 for the reference, a ratio of 10.9, so the target fails. Every frame of the RTL run matches the fixed-point model.
+
+Mask-assisted operating point
+-----------------------------
+
+The customer's mask target is measured through the whole block with the top-level testbench (test ``mask_fer``), not with the Python study. Each frame is a codeword of the test pool written to a TLC middle page with 32 stuck cells. A stuck cell is pinned to a random level, as described above, at one of 32 distinct random positions. The flash model draws each frame's noise from a seed of its own, so every run sees exactly the same reads. Jobs use the 3-bit tables of ``llr_tables.hex``, offset 1, early termination and 20 iterations in every step.
+
+- The unmasked run submits jobs with the 3-bit step only.
+- The mask-assisted run first places each frame's entry in DRAM as the learner leaves it: a valid header, the 32 slots in ascending position, each with the page bit of its pinned level as stuck value and a hit count of ``LEARN_CFG.PROMOTE`` (3), and the CRC-16. It then submits jobs that start and end at the mask step. Such a job makes one 3-bit read, the same read that the unmasked run decoded, and decodes it with the mask.
+
+A frame fails when its job does not complete OK. The testbench model checks every completion and output packet of both runs, so a frame is counted only when the block and the model agree on it.
+
+We chose the wear from the unmasked run alone, on frames 0 to 99, as the lowest point of the sweep at which at least 20 of the 100 frames fail. That is w = 3.38. Its raw bit error rate, without the stuck cells, lies between the 1.73 % and 1.94 % that the floating-point sweep above gives for w = 3.30 and 3.40. One masked trial of 30 frames at w = 3.40 was run before the choice, only to check that the mask-step flow works, and its result did not enter the choice.
+
+.. list-table:: Unmasked sweep, frames 0 to 99, 32 stuck cells a frame
+   :header-rows: 1
+
+   * - Wear w
+     - Failures of 100
+   * - 3.20
+     - 0
+   * - 3.25
+     - 0
+   * - 3.30
+     - 0
+   * - 3.35
+     - 5
+   * - 3.38
+     - 25
+   * - 3.40
+     - 50
+   * - 3.42
+     - 69
+   * - 3.45
+     - 96
+
+``make mask-fer`` runs frames 0 to 999 at w = 3.38 in both ways, split into two simulator runs of 500 frames each, and fails when the mask-assisted run fails on more than half as many frames as the unmasked run.
+
+.. list-table:: ``make mask-fer``, frames 0 to 999 at w = 3.38
+   :header-rows: 1
+
+   * - Run
+     - Failures of 1,000
+   * - unmasked, 3-bit step only
+     - 255
+   * - mask-assisted, mask step only
+     - 39
+
+The mask-assisted run fails on 0.15 times as many frames as the unmasked run, against the allowed 0.5, so the target is met. All 216 frames that only the mask-assisted run decodes were lost by the unmasked run, and no frame that decodes unmasked fails with the mask. The two runs take about 12 minutes on two cores.
