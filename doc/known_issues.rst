@@ -12,12 +12,13 @@ Failing tests
 -------------
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet.
+- ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of columns 128 to 141 are learned and promoted, but those of columns 142 and 143 never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches column 142 it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
 
 Features not yet built
 ----------------------
 
 - The defect-map cache, the mask expander and the AXI4 master are not built. The DRAM port is held idle, and every defect lookup behaves as if the codeword had no entry, so the mask step never applies a mask.
-- The stuck-cell learner is not built. The learn enable of a job is accepted and has no effect, and the learned flag of every completion is zero.
+- The stuck-cell learner is built and passes its unit tests, but it is not yet connected at the top level. Until it is, the learn enable of a job has no effect and the learned flag of every completion is zero.
 - The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
 - The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
 
