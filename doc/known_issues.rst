@@ -13,7 +13,6 @@ Failing tests
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet.
 - ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of columns 128 to 141 are learned and promoted, but those of columns 142 and 143 never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches column 142 it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
-- ``defect_generation_wrap`` (xfail): a lookup that outlives its job is still waiting for a slow fill when 64 later requests of the slot bring the generation back to its value. The next job on a key without an entry is then decoded with the old job's mask and reports the mask applied. The scheduler must not send a slot's lookup while an earlier result of that slot is still to come.
 
 Features not yet built
 ----------------------

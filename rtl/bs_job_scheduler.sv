@@ -131,6 +131,7 @@ module bs_job_scheduler (
   logic defect_load;
   logic [SLOT_W-1:0] defect_load_slot;
   logic defect_accept;
+  logic [NUM_SLOTS-1:0] lookup_owed_q;  // lookup sent, result not yet back
 
   // EVENTS
   logic take;
@@ -164,7 +165,8 @@ module bs_job_scheduler (
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_view
     assign slot_free[slot] = (slot_q[slot].state == SLOT_FREE);
     assign slot_sense_wait[slot] = (slot_q[slot].state == SLOT_SENSE_WAIT);
-    assign slot_defect_due[slot] = slot_q[slot].defect_due;
+    assign slot_defect_due[slot] = slot_q[slot].defect_due &&
+        (slot_q[slot].defect_prefetch || !lookup_owed_q[slot]);
     assign slot_learning[slot] = (slot_q[slot].state == SLOT_LEARNING);
     assign defect.slot_live[slot] = slot_q[slot].live;
     assign defect.slot_gen[slot] = slot_q[slot].gen;
@@ -323,6 +325,21 @@ module bs_job_scheduler (
     end
   end
 
+  // A slot sends its next lookup only after the result of the previous one, even when that one
+  // went stale. Otherwise, after 64 requests of the slot, a slow stale result could carry the
+  // generation of the new lookup and be taken for it.
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+      if (!rst_n) begin
+        lookup_owed_q[slot] <= 1'b0;
+      end else if (defect_load && !defect_load_prefetch && (defect_load_slot == SLOT_W'(slot))) begin
+        lookup_owed_q[slot] <= 1'b1;
+      end else if (defect.result_valid && (defect.result_tid.slot == SLOT_W'(slot))) begin
+        lookup_owed_q[slot] <= 1'b0;
+      end
+    end
+  end
+
   assign defect.lookup_valid = rst_n && defect_valid_q;
   assign defect.lookup_key = defect_key_q;
   assign defect.lookup_prefetch = defect_prefetch_q;
@@ -430,6 +447,9 @@ module bs_job_scheduler (
       // DEFECT REQUEST AND RESULT
       if (defect_load && (defect_load_slot == SLOT_W'(slot))) begin
         slot_next[slot].defect_due = 1'b0;
+        if (!defect_load_prefetch) begin
+          slot_next[slot].live = 1'b1;
+        end
       end
       if (defect.result_valid && (defect.result_tid.slot == SLOT_W'(slot)) && slot_q[slot].live &&
           (defect.result_tid.gen == slot_q[slot].gen)) begin
@@ -473,7 +493,6 @@ module bs_job_scheduler (
             if (lookup_read(slot_q[slot].step, slot_q[slot].job.last_step)) begin
               slot_next[slot].defect_due = 1'b1;
               slot_next[slot].defect_prefetch = 1'b0;
-              slot_next[slot].live = 1'b1;
             end
           end
         end

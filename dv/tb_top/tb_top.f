@@ -14,6 +14,10 @@ rtl/checkers/bs_output_formatter_checker.sv
 rtl/checkers/bs_output_formatter_bind.sv
 rtl/checkers/bs_ldpc_decoder_checker.sv
 rtl/checkers/bs_ldpc_decoder_bind.sv
+rtl/checkers/bs_defect_cache_checker.sv
+rtl/checkers/bs_defect_cache_bind.sv
+rtl/checkers/bs_stuck_learner_checker.sv
+rtl/checkers/bs_stuck_learner_bind.sv
 rtl/checkers/bs_ldpc_top_checker.sv
 rtl/checkers/bs_ldpc_top_bind.sv
 +incdir+dv/tb_top

@@ -304,6 +304,31 @@ module bs_job_scheduler_checker
     end
   end
 
+  // One lookup per slot is outstanding, so a stale result can never carry the generation of a
+  // later lookup of its slot.
+  logic [NUM_SLOTS-1:0] owed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      if (result_valid) begin
+        owed_q[result_tid.slot] <= 1'b0;
+      end
+      if (lookup_valid && lookup_ready && !lookup_prefetch) begin
+        owed_q[lookup_tid.slot] <= 1'b1;
+      end
+    end
+  end
+
+  one_lookup_per_slot :
+  assert property (lookup_valid && lookup_ready && !lookup_prefetch |-> !owed_q[lookup_tid.slot])
+  else $error("second lookup of slot %0d before the result of the first", lookup_tid.slot);
+
+  result_of_lookup :
+  assert property (result_valid |-> owed_q[result_tid.slot])
+  else $error("defect result for slot %0d without a lookup", result_tid.slot);
+
   lookup_held :
   assert property (lookup_valid && !lookup_ready |=> lookup_valid && $stable(lookup))
   else $error("defect lookup changed before it was accepted");
