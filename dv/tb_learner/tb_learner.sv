@@ -50,6 +50,8 @@ module tb_learner;
   bit dram_valid;
   int key;
   forced_outcome_e forced_outcome;
+  int corrupt_count;
+  int corrupt_column;
   bit commit_error_next;
   int max_delay;
   int jobs_run;
@@ -342,8 +344,13 @@ module tb_learner;
     if (present) answer_beats = learner_model::pack_entry(dram_entry);
     response_error = commit_error_next;
 
+    // A header out of range must never reach the learner, which then drops the update.
+    if (present && corrupt_count != 0) answer_beats[0][38:32] = 7'(corrupt_count);
+    if (present && corrupt_column != 0) answer_beats[0][71:64] = 8'(corrupt_column);
+
     expect_write = 0;
-    if (answer_outcome != ENTRY_BAD) begin
+    if (answer_outcome != ENTRY_BAD && !(present && (corrupt_count != 0 || corrupt_column != 0)))
+    begin
       expect_write = learner_model::update_entry(present, dram_entry, key, planes_of(slot), mode,
                                                  page_type, model_cfg, expected_entry);
     end
@@ -743,7 +750,15 @@ module tb_learner;
     forced_outcome = OUTCOME_BAD;
     job(0);
     forced_outcome = OUTCOME_AUTO;
-    if (commits_seen != 1 || abandons_seen != 2) begin
+    // present answers whose header is out of range
+    random_entry(8, 20);
+    corrupt_count = 65;
+    job(0);
+    corrupt_count = 0;
+    corrupt_column = 144;
+    job(0);
+    corrupt_column = 0;
+    if (commits_seen != 1 || abandons_seen != 4) begin
       $error("bad entries: %0d commits and %0d abandons", commits_seen, abandons_seen);
       errors++;
     end
@@ -836,6 +851,8 @@ module tb_learner;
     error_events = 0;
     done_events = 0;
     forced_outcome = OUTCOME_AUTO;
+    corrupt_count = 0;
+    corrupt_column = 0;
     commit_error_next = 0;
     max_delay = 3;
     dram_valid = 0;

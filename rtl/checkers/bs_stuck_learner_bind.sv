@@ -21,5 +21,8 @@ bind bs_stuck_learner bs_stuck_learner_checker u_stuck_learner_checker (
     .commit_error  (entry.commit_error),
     .abandon       (entry.abandon),
     .stat_commit   (stat_event[STAT_LEARN_COMMITS]),
-    .stat_error    (stat_event[STAT_LEARN_ERRORS])
+    .stat_error    (stat_event[STAT_LEARN_ERRORS]),
+    .slot_en       (slot.en),
+    .slot_we       (slot.we),
+    .slot_addr     (slot.addr)
 );

@@ -25,7 +25,10 @@ module bs_stuck_learner_checker
     input logic                    commit_error,
     input logic                    abandon,
     input logic                    stat_commit,
-    input logic                    stat_error
+    input logic                    stat_error,
+    input logic                    slot_en,
+    input logic                    slot_we,
+    input logic [       COL_W-1:0] slot_addr
 );
 
   // From the entry's arrival to the first commit beat or the abandon, the learner works without
@@ -212,6 +215,12 @@ module bs_stuck_learner_checker
       stat_commit == (done_valid && committed_q && learned_q) &&
       stat_error == (done_valid && committed_q && !learned_q))
   else $error("learner statistics pulse out of step");
+
+  // SLOT PORT
+  slot_reads_in_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_en |-> !slot_we && 32'(slot_addr) < NUM_COLS && phase_q == PH_ENTRY)
+  else $error("learner slot access outside its scan or out of range");
 
   // WORK BOUND
   logic [$clog2(WORK_LIMIT+1)-1:0] work_cycles_q;
