@@ -16,6 +16,8 @@ Testbenches
      - both RAM wrappers at ten shapes, against a shadow array
    * - ``tb_decoder``
      - ``bs_ldpc_decoder`` with the mapper, against the bit-exact decoder model (``dv/model/bs_dec_model_pkg.sv``), frame by frame: success, iteration count, and X on success, plus the syndrome of X on every declared success
+   * - ``tb_learner``
+     - ``bs_stuck_learner`` alone, with a cache model that answers every outcome with random delays and write errors, and a slot buffer model with the two-cycle read latency. A reference model (``dv/tb_learner/tb_learner_model_pkg.sv``) predicts every committed entry beat for beat, or the abandon, and the testbench checks the learned flag and the statistic pulses of every job.
    * - ``tb_top``
      - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
 
@@ -52,6 +54,38 @@ Decoder tests
      - the decoder's statistic pulses against the model
    * - ``dec_throughput``
      - cycles a codeword at 10 iterations with early termination off, back to back, against 6,547
+
+Learner tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Purpose
+   * - ``learn_unit_promote``
+     - stuck cells that err in the same direction job after job, counted up to promotion
+   * - ``learn_unit_match_data``
+     - stuck cells whose value matches the decoded data, never counted, with promoted and unpromoted slots
+   * - ``learn_unit_opposite``
+     - errors against the stored stuck value, and a count saturated at 15
+   * - ``learn_unit_ageing``
+     - ageing without evidence, drops at the age limit, promoted slots left alone, age 15 and the scan column wrap from 143
+   * - ``learn_unit_capacity``
+     - a full entry with more evidence than room, the survivors and the overflow count, its saturation, promotion thresholds of 0 and 1
+   * - ``learn_unit_high_columns``
+     - stuck cells in block columns 128 to 143 at a high error rate over 60 jobs with a rotating scan column (DR5)
+   * - ``learn_unit_absent``
+     - absent entries with and without evidence, an entry held by another key
+   * - ``learn_unit_bad``
+     - bad answers and present answers with a header out of range, both abandoned
+   * - ``learn_unit_write_error``
+     - an error response, then an OKAY one, with the learned flag and both statistics
+   * - ``learn_unit_reliability``
+     - hard, 2-bit and 3-bit latest reads with every reliability threshold and random tables
+   * - ``learn_unit_random``, ``learn_unit_random_init``
+     - random entries, planes, outcomes, delays and settings on fixed seeds, once from a random initial state
 
 Top-level tests
 ---------------
