@@ -33,6 +33,9 @@ Verification weaknesses
 - The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
 
+- The learner's reference model was written by the learner's designer, from the specification but not independently of the RTL, so a rule misread in both would pass. Its reading of "dropped when its age reaches ``AGE_LIMIT``" is an age at or above the limit after the increment, which also drops slots loaded with an age above a lowered limit.
+- The learner testbench plays the cache from the interface definition alone, before the cache exists. The learner takes an answer only after the cycle of its accepted lookup, and its checker flags an earlier one, so the two units must agree on that when they meet.
+
 Design weaknesses
 -----------------
 
