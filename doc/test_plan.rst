@@ -84,6 +84,8 @@ Learner tests
      - an error response, then an OKAY one, with the learned flag and both statistics
    * - ``learn_unit_reliability``
      - hard, 2-bit and 3-bit latest reads with every reliability threshold and random tables
+   * - ``learn_unit_reset``
+     - reset at six points of a job before its commit, then jobs that must match the model
    * - ``learn_unit_random``, ``learn_unit_random_init``
      - random entries, planes, outcomes, delays and settings on fixed seeds, once from a random initial state
 

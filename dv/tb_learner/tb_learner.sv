@@ -838,6 +838,46 @@ module tb_learner;
     commit_error_next = 0;
   endtask
 
+  // A job cut by reset before its commit leaves no trace, and the next job runs normally.
+  task automatic test_reset();
+    int cut_points[6] = '{0, 2, 9, 30, 75, 140};
+    foreach (cut_points[point]) begin
+      int done_before;
+      random_entry(40, $urandom_range(NUM_COLS - 1));
+      clean_planes(1);
+      random_errors(1, 60, 5);
+      done_before = done_events;
+      committed = 0;
+      abandoned = 0;
+      answer_outcome = ENTRY_PRESENT;
+      answer_beats = learner_model::pack_entry(dram_entry);
+      @(negedge clk);
+      job_if.start_valid <= 1'b1;
+      job_if.start_slot <= SLOT_W'(1);
+      job_if.start_key <= key_t'(key);
+      job_if.start_page_type <= PAGE_LOWER;
+      job_if.start_mode <= READ_SOFT3;
+      while (!job_if.start_ready) @(negedge clk);
+      @(negedge clk);
+      job_if.start_valid <= 1'b0;
+      repeat (cut_points[point]) @(negedge clk);
+      if (committed || abandoned || done_events != done_before) begin
+        $error("job finished before the reset at cycle %0d", cut_points[point]);
+        errors++;
+      end
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (2) @(negedge clk);
+      if (!job_if.start_ready || entry_if.lookup_valid || entry_if.commit_valid || slot_if.en) begin
+        $error("learner not idle after a reset at cycle %0d", cut_points[point]);
+        errors++;
+      end
+      job(1, READ_SOFT3);
+      job(2, READ_SOFT2, PAGE_TOP);
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -882,6 +922,7 @@ module tb_learner;
       "write_error": test_write_error();
       "reliability": test_reliability();
       "random": test_random();
+      "reset": test_reset();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
