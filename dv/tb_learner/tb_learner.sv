@@ -701,7 +701,7 @@ module tb_learner;
       int index;
       index = slot_index_of(stuck_cells[item]);
       if (index < 0 || dram_entry.slots[index].count < int'(cfg.promote_threshold)) begin
-        $error("stuck item %0d in column %0d not learned", stuck_cells[item],
+        $error("stuck cell at %0d in column %0d not learned", stuck_cells[item],
                stuck_cells[item] / Z);
         errors++;
       end
