@@ -64,6 +64,7 @@ module bs_stuck_learner
   logic                                 merge_busy;
   logic                                 commit_beat;
   logic                                 crc_last;
+  logic              [SLOT_COUNT_W:0]   total;  // surviving old slots and new slots
   logic              [15:0]             crc;
 
   logic [ENTRY_SLOTS-1:0][POSITION_W-1:0] old_position;
@@ -221,9 +222,12 @@ module bs_stuck_learner
           if (!scan_start_q && !scan_busy) begin
             if (!present_q && new_count == '0) begin
               state_q <= ST_ABANDON;
-            end else begin
+            end else if (32'(total) > ENTRY_SLOTS) begin
               state_q        <= ST_SELECT;
               select_start_q <= 1'b1;
+            end else begin
+              state_q       <= ST_MERGE;
+              merge_start_q <= 1'b1;
             end
           end
         end
@@ -302,6 +306,7 @@ module bs_stuck_learner
   logic         [CANDIDATES-1:0]                 candidate_valid;
   logic         [CANDIDATES-1:0][SORT_KEY_W-1:0] candidate_key;
   logic         [CANDIDATES-1:0]                 keep;
+  logic         [CANDIDATES-1:0]                 merge_keep;
   defect_slot_t [ENTRY_SLOTS-1:0]                merged_slot;
   logic         [SLOT_COUNT_W-1:0]               merged_count;
 
@@ -331,7 +336,7 @@ module bs_stuck_learner
       .alive_count      (alive_count),
       .candidate_valid  (candidate_valid),
       .candidate_key    (candidate_key),
-      .keep             (keep),
+      .keep             (merge_keep),
       .merge_start      (merge_start_q),
       .merge_busy       (merge_busy),
       .merged_slot      (merged_slot),
@@ -351,9 +356,11 @@ module bs_stuck_learner
       .keep           (keep)
   );
 
+  // The search runs only when the entry overflows, and every candidate is kept otherwise.
+  assign merge_keep = (32'(total) > ENTRY_SLOTS) ? keep : candidate_valid;
+
   // HEADER
-  logic [TOTAL_W-1:0]    total;
-  logic [OVERFLOW_W:0]   overflow_sum;
+  logic [OVERFLOW_W:0] overflow_sum;
 
   assign total = TOTAL_W'(alive_count) + TOTAL_W'(new_count);
   assign overflow_sum = (OVERFLOW_W + 1)'(old_overflow_q) +
