@@ -50,6 +50,8 @@ module tb_learner;
   bit dram_valid;
   int key;
   forced_outcome_e forced_outcome;
+  int corrupt_count;
+  int corrupt_column;
   bit commit_error_next;
   int max_delay;
   int jobs_run;
@@ -342,8 +344,13 @@ module tb_learner;
     if (present) answer_beats = learner_model::pack_entry(dram_entry);
     response_error = commit_error_next;
 
+    // A header out of range must never reach the learner, which then drops the update.
+    if (present && corrupt_count != 0) answer_beats[0][38:32] = 7'(corrupt_count);
+    if (present && corrupt_column != 0) answer_beats[0][71:64] = 8'(corrupt_column);
+
     expect_write = 0;
-    if (answer_outcome != ENTRY_BAD) begin
+    if (answer_outcome != ENTRY_BAD && !(present && (corrupt_count != 0 || corrupt_column != 0)))
+    begin
       expect_write = learner_model::update_entry(present, dram_entry, key, planes_of(slot), mode,
                                                  page_type, model_cfg, expected_entry);
     end
@@ -694,7 +701,7 @@ module tb_learner;
       int index;
       index = slot_index_of(stuck_cells[item]);
       if (index < 0 || dram_entry.slots[index].count < int'(cfg.promote_threshold)) begin
-        $error("stuck item %0d in column %0d not learned", stuck_cells[item],
+        $error("stuck cell at %0d in column %0d not learned", stuck_cells[item],
                stuck_cells[item] / Z);
         errors++;
       end
@@ -743,7 +750,15 @@ module tb_learner;
     forced_outcome = OUTCOME_BAD;
     job(0);
     forced_outcome = OUTCOME_AUTO;
-    if (commits_seen != 1 || abandons_seen != 2) begin
+    // present answers whose header is out of range
+    random_entry(8, 20);
+    corrupt_count = 65;
+    job(0);
+    corrupt_count = 0;
+    corrupt_column = 144;
+    job(0);
+    corrupt_column = 0;
+    if (commits_seen != 1 || abandons_seen != 4) begin
       $error("bad entries: %0d commits and %0d abandons", commits_seen, abandons_seen);
       errors++;
     end
@@ -823,6 +838,46 @@ module tb_learner;
     commit_error_next = 0;
   endtask
 
+  // A job cut by reset before its commit leaves no trace, and the next job runs normally.
+  task automatic test_reset();
+    int cut_points[6] = '{0, 2, 9, 30, 75, 140};
+    foreach (cut_points[point]) begin
+      int done_before;
+      random_entry(40, $urandom_range(NUM_COLS - 1));
+      clean_planes(1);
+      random_errors(1, 60, 5);
+      done_before = done_events;
+      committed = 0;
+      abandoned = 0;
+      answer_outcome = ENTRY_PRESENT;
+      answer_beats = learner_model::pack_entry(dram_entry);
+      @(negedge clk);
+      job_if.start_valid <= 1'b1;
+      job_if.start_slot <= SLOT_W'(1);
+      job_if.start_key <= key_t'(key);
+      job_if.start_page_type <= PAGE_LOWER;
+      job_if.start_mode <= READ_SOFT3;
+      while (!job_if.start_ready) @(negedge clk);
+      @(negedge clk);
+      job_if.start_valid <= 1'b0;
+      repeat (cut_points[point]) @(negedge clk);
+      if (committed || abandoned || done_events != done_before) begin
+        $error("job finished before the reset at cycle %0d", cut_points[point]);
+        errors++;
+      end
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      rst_n = 1'b1;
+      repeat (2) @(negedge clk);
+      if (!job_if.start_ready || entry_if.lookup_valid || entry_if.commit_valid || slot_if.en) begin
+        $error("learner not idle after a reset at cycle %0d", cut_points[point]);
+        errors++;
+      end
+      job(1, READ_SOFT3);
+      job(2, READ_SOFT2, PAGE_TOP);
+    end
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "random";
@@ -836,6 +891,8 @@ module tb_learner;
     error_events = 0;
     done_events = 0;
     forced_outcome = OUTCOME_AUTO;
+    corrupt_count = 0;
+    corrupt_column = 0;
     commit_error_next = 0;
     max_delay = 3;
     dram_valid = 0;
@@ -865,6 +922,7 @@ module tb_learner;
       "write_error": test_write_error();
       "reliability": test_reliability();
       "random": test_random();
+      "reset": test_reset();
       default: begin
         $error("unknown test %s", test_name);
         errors++;
