@@ -68,6 +68,22 @@ task automatic learn_page(input logic [29:0] key, input int source, input int un
   end
 endtask
 
+// Waits for the block to go idle and, when it does not, prints what the ports can tell of the
+// learner's progress.
+task automatic learn_wait_idle();
+  logic [31:0] status;
+  logic [31:0] hits;
+  logic [31:0] misses;
+  wait_idle();
+  reg_read_ok(ADDR_STATUS, status);
+  if (!status[2]) return;
+  reg_read_ok(ADDR_STAT + 16'(4 * STAT_DEFECT_HITS), hits);
+  reg_read_ok(ADDR_STAT + 16'(4 * STAT_DEFECT_MISSES), misses);
+  $display("%0t still busy: STATUS 0x%08h, DEFECT_HITS %0d, DEFECT_MISSES %0d, %0d DRAM reads, %0d writes, %0d learner runs in the model",
+           $time, status, hits, misses, dram.read_log.size(), dram.write_log.size(),
+           model.learn_runs);
+endtask
+
 // Submits a job with its learn enable and returns its index in the model's job list.
 task automatic learn_submit(input logic [29:0] key, input step_e first_step,
                             input step_e last_step, input bit learn, output int index,
@@ -188,7 +204,7 @@ task automatic test_learn_promote();
     learn_page(key, round + 2, 6, 0, position);
     for (int n = 1; n <= int'(promote); n++) begin
       learn_submit(key, STEP_HARD, (n % 2) ? STEP_SOFT2 : STEP_SOFT3, 1'b1, index);
-      wait_idle();
+      learn_wait_idle();
       learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
       entry = learn_image(key);
       if (entry.count != position.size() || entry.next_column != n)
@@ -201,7 +217,7 @@ task automatic test_learn_promote();
     // the next read of the page fails unmasked and decodes masked
     reg_write_ok(ADDR_ITER_LIMITS, 32'h1401_1401);
     learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, index);
-    wait_idle();
+    learn_wait_idle();
     if (model.jobs[index].cpl.step != STEP_MASK || !model.jobs[index].cpl.flags.mask_applied ||
         model.jobs[index].status != STATUS_OK)
       tb_error($sformatf("masked job ends 0x%08h", model.jobs[index].cpl));
@@ -226,7 +242,7 @@ task automatic test_learn_matching();
   learn_preload(learn_entry_of(key, slots, 17));
   for (int n = 1; n <= 4; n++) begin
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-    wait_idle();
+    learn_wait_idle();
     learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
     entry = learn_image(key);
     if (entry.count != 4) tb_error($sformatf("job %0d leaves %s", n, learn_describe(entry)));
@@ -258,7 +274,7 @@ task automatic test_learn_opposite();
   slots.push_back(learn_slot(position[2], !data[2], 1, 5));
   learn_preload(learn_entry_of(key, slots, 143));
   learn_submit(key, STEP_HARD, STEP_SOFT3, 1'b1, index);
-  wait_idle();
+  learn_wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
   entry = learn_image(key);
   learn_expect_slot(entry, position[0], !data[0], 1, 0, "unpromoted, opposite");
@@ -291,7 +307,7 @@ task automatic test_learn_ageing();
   learn_preload(learn_entry_of(key, slots, 40, 16'hFFFE));
   for (int n = 1; n <= 3; n++) begin
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-    wait_idle();
+    learn_wait_idle();
     learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
     entry = learn_image(key);
     if (n < 3) learn_expect_slot(entry, quiet[0], 1, 1, n, "age from 0");
@@ -332,7 +348,7 @@ task automatic test_learn_capacity();
   end
   learn_preload(learn_entry_of(key, slots, 100, 16'hFFC0 + 20));
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-  wait_idle();
+  learn_wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
   entry = learn_image(key);
   if (entry.count != ENTRY_SLOTS || entry.overflow != 16'hFFFF || entry.next_column != 101)
@@ -349,7 +365,7 @@ task automatic test_learn_capacity();
 
   // a second job starts from the new scan column, and the count stays saturated
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-  wait_idle();
+  learn_wait_idle();
   entry = learn_image(key);
   if (entry.overflow != 16'hFFFF || entry.next_column != 102)
     tb_error($sformatf("second job leaves %s", learn_describe(entry)));
@@ -380,7 +396,7 @@ task automatic test_learn_parity_columns();
       end
     end
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-    wait_idle();
+    learn_wait_idle();
     learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
     entry = learn_image(key);
     if (model.jobs[index].learn_result.added != ENTRY_SLOTS)
@@ -441,13 +457,13 @@ task automatic test_learn_write_error();
   learn_page(key, 17, 5, 0, position);
   address = model.key_entry_address(key);
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-  wait_idle();
+  learn_wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b1, "first job");
 
   dram.write_errors[address] = 1'b1;
   model.dram_write_errors[address] = 1'b1;
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-  wait_idle();
+  learn_wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b0, "job whose write fails");
   check_stats();
   reg_read_ok(ADDR_IRQ_STATUS, value);
@@ -461,7 +477,7 @@ task automatic test_learn_write_error();
   reads_before = 0;
   foreach (dram.read_log[i]) if (dram.read_log[i].addr == address) reads_before++;
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-  wait_idle();
+  learn_wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b1, "job after the failed write");
   foreach (dram.read_log[i]) if (dram.read_log[i].addr == address) reads_before--;
   if (int'(reads_before) >= 0) tb_error("the entry was not read again after the failed write");
@@ -504,7 +520,7 @@ task automatic test_learn_set_race();
       learn_submit(keys[pick], STEP_HARD, (n % 3 == 0) ? STEP_MASK : STEP_SOFT2, n % 3 != 2,
                    index);
     end
-    wait_idle();
+    learn_wait_idle();
   end
 
   // count learner write-backs whose open window saw a read of another line of the set
@@ -553,7 +569,7 @@ task automatic test_learn_two_jobs();
     learn_submit(key, STEP_MASK, STEP_MASK, 1'b1, index);
     masked.push_back(index);
   end
-  wait_idle();
+  learn_wait_idle();
   entry = learn_image(key);
   foreach (position[i]) learn_expect_slot(entry, position[i], stuck[i], 11, 0, "after 8 runs");
   foreach (masked[i]) begin
@@ -610,7 +626,7 @@ task automatic test_learn_reset();
     wait_cycles(50);
     learn_setup();
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-    wait_idle();
+    learn_wait_idle();
     learn_expect_job(index, STATUS_OK, 1'b1, "job after the reset");
     learn_expect_dram(key);
   end
@@ -631,7 +647,7 @@ task automatic test_learn_promote_then_mask();
   learn_page(key, word, 48, 0, position);
   for (int n = 0; n < 3; n++) begin
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
-    wait_idle();
+    learn_wait_idle();
     learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
   end
   foreach (position[i])
@@ -642,7 +658,7 @@ task automatic test_learn_promote_then_mask();
   flash.set_page(key, word, LEARN_WORN_RBER, 20000);
   for (int n = 0; n < 6; n++) begin
     learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, index);
-    wait_idle();
+    learn_wait_idle();
     if (model.jobs[index].status != STATUS_OK)
       tb_error($sformatf("%s ends 0x%08h", model.jobs[index].describe(), model.jobs[index].cpl));
     else if (model.jobs[index].steps_run.size() == 2 && model.jobs[index].cpl.flags.mask_applied)
