@@ -11,15 +11,12 @@ Missed targets
 Failing tests
 -------------
 
-- ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet.
+- ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
 - ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of the lower columns are learned and promoted, but those of the last two or three columns (from 141 or 142 up, by simulator, since their random streams differ) never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches these columns it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
 
 Features not yet built
 ----------------------
 
-- The defect-map cache, the mask expander and the AXI4 master are not built. The DRAM port is held idle, and every defect lookup behaves as if the codeword had no entry, so the mask step never applies a mask.
-- The stuck-cell learner is built and passes its unit tests, but it is not yet connected at the top level. Until it is, the learn enable of a job has no effect and the learned flag of every completion is zero.
-- The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
 - The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
 
 Verification weaknesses
@@ -49,4 +46,6 @@ Design weaknesses
 - Layout has not been run. After synthesis the whole block meets 480 MHz at the slow corner with only 67 ps of raw slack (153 ps by the synthesis tool's layout estimate), and small figures move between runs because the tool trades spare time for area. The decoder alone has 242 ps of raw slack but only 39 ps by the layout estimate, on the coarse select of the forward rotator, which should be decoded a stage earlier.
 
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
+- A slot sends its defect lookup only after the result of the slot's previous lookup, even a stale one. A job that takes a slot just left by a job whose fill is still in flight therefore waits for that fill before its own lookup goes out.
+- The ready queue and the completion order take one slot a cycle. A mask step that becomes ready in the cycle a read ends, or a learner run that ends in the cycle a packet ends, enters a cycle later.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.

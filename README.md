@@ -23,12 +23,14 @@ Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD control
 ## Features
 
 - APB4 register block with matrix load and validated commit, LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
-- Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, and escalation from hard retry to 2-bit and 3-bit soft.
+- Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, escalation from hard retry to 2-bit and 3-bit soft and the mask-assisted step, defect lookups and prefetches, and the hand-off of cleanly decoded jobs to the learner.
 - Sense receiver with read-disagreement plane, erased-page detection, and truncation, overrun, timeout and identifier checks.
 - Layered offset min-sum decoder, one circulant per cycle across 256 lanes, with compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
 - Output formatter with the outer CRC-32 check and a status beat per job.
+- Defect-map cache of 4 ways by 16 sets with an AXI4 master to the DRAM table, entry checks, write-back and the mask expander.
+- Stuck-cell learner that updates a codeword's defect entry from its reads and its decoded word.
 
-The defect-map cache is specified but not built. The stuck-cell learner is built and tested as a unit but not yet connected at the top level. The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
+The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
