@@ -1,5 +1,4 @@
-// Slot table of the engine: job take, sense and defect requests, escalation, decoder, drain and
-// learner dispatch.
+// Slot table of the engine: job take, requests, escalation and dispatch to the shared units.
 module bs_job_scheduler (
     input  logic                         clk,
     input  logic                         rst_n,
