@@ -84,7 +84,8 @@ module bs_job_scheduler (
   slot_t slot_next [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] slot_free;
   logic [NUM_SLOTS-1:0] slot_sense_wait;
-  logic [NUM_SLOTS-1:0] slot_defect_due;
+  logic [NUM_SLOTS-1:0] slot_lookup_due;
+  logic [NUM_SLOTS-1:0] slot_prefetch_due;
   logic [NUM_SLOTS-1:0] slot_learning;
   cpl_t slot_cpl [NUM_SLOTS];  // completion entry as it stands
 
@@ -130,7 +131,6 @@ module bs_job_scheduler (
   logic defect_load;
   logic [SLOT_W-1:0] defect_load_slot;
   logic defect_accept;
-  logic [NUM_SLOTS-1:0] lookup_owed_q;  // lookup sent, result not yet back
 
   // EVENTS
   logic take;
@@ -164,8 +164,8 @@ module bs_job_scheduler (
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_view
     assign slot_free[slot] = (slot_q[slot].state == SLOT_FREE);
     assign slot_sense_wait[slot] = (slot_q[slot].state == SLOT_SENSE_WAIT);
-    assign slot_defect_due[slot] = slot_q[slot].defect_due &&
-        (slot_q[slot].defect_prefetch || !lookup_owed_q[slot]);
+    assign slot_lookup_due[slot] = slot_q[slot].defect_due && !slot_q[slot].defect_prefetch;
+    assign slot_prefetch_due[slot] = slot_q[slot].defect_due && slot_q[slot].defect_prefetch;
     assign slot_learning[slot] = (slot_q[slot].state == SLOT_LEARNING);
     assign defect.slot_live[slot] = slot_q[slot].live;
     assign defect.slot_gen[slot] = slot_q[slot].gen;
@@ -298,12 +298,14 @@ module bs_job_scheduler (
   assign rx.arm_first = req_first_q;
 
   // DEFECT LOOKUP
-  // Prefetches and lookups wait per slot and go out through one register, lowest slot first, so
-  // a busy cache never holds up sense requests. A request whose job has left stays on the port
-  // until accepted, and its result is ignored because the slot is no longer live.
+  // Prefetches and lookups wait per slot and go out through one register, lookups first and then
+  // lowest slot first, so a busy cache never holds up sense requests. A request whose job has
+  // left stays on the port until accepted, and the cache drops it because the slot is not live.
   assign defect_accept = defect.lookup_valid && defect.lookup_ready;
-  assign defect_load = (!defect_valid_q || defect_accept) && (slot_defect_due != '0);
-  assign defect_load_slot = lowest(slot_defect_due);
+  assign defect_load = (!defect_valid_q || defect_accept) &&
+      ((slot_lookup_due | slot_prefetch_due) != '0);
+  assign defect_load_slot = (slot_lookup_due != '0) ? lowest(slot_lookup_due) :
+      lowest(slot_prefetch_due);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -321,21 +323,6 @@ module bs_job_scheduler (
       defect_gen_q      <= defect_load_gen;
       defect_key_q      <= defect_load_key;
       defect_prefetch_q <= defect_load_prefetch;
-    end
-  end
-
-  // A slot sends its next lookup only after the result of the previous one, even when that one
-  // went stale. Otherwise, after 64 requests of the slot, a slow stale result could carry the
-  // generation of the new lookup and be taken for it.
-  always_ff @(posedge clk) begin
-    for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
-      if (!rst_n) begin
-        lookup_owed_q[slot] <= 1'b0;
-      end else if (defect_load && !defect_load_prefetch && (defect_load_slot == SLOT_W'(slot))) begin
-        lookup_owed_q[slot] <= 1'b1;
-      end else if (defect.result_valid && (defect.result_tid.slot == SLOT_W'(slot))) begin
-        lookup_owed_q[slot] <= 1'b0;
-      end
     end
   end
 
@@ -456,8 +443,18 @@ module bs_job_scheduler (
         slot_next[slot].mask_known = 1'b1;
         slot_next[slot].mask_built = (defect.result_outcome == MASK_BUILT);
         if (defect.result_outcome == MASK_BAD) begin
-          slot_next[slot].defect_bad = 1'b1;
+          slot_next[slot].defect_bad_seen = 1'b1;
         end
+      end
+
+      // A late MASK_BAD reaches the completion only while no packet command of the slot is
+      // offered or sent, so the status beat and the completion entry agree and the command
+      // holds still.
+      if (slot_next[slot].defect_bad_seen && !((slot_q[slot].state == SLOT_DRAIN_WAIT) ||
+          ((slot_q[slot].state == SLOT_DRAINING) && (slot_q[slot].drain_op != DRAIN_CRC_CHECK)) ||
+          (slot_q[slot].state == SLOT_LEARN_WAIT) || (slot_q[slot].state == SLOT_LEARNING) ||
+          (slot_q[slot].state == SLOT_LEARNED) || (slot_q[slot].state == SLOT_COMPLETE))) begin
+        slot_next[slot].defect_bad = 1'b1;
       end
 
       case (slot_q[slot].state)
@@ -479,6 +476,7 @@ module bs_job_scheduler (
             slot_next[slot].mask_built = 1'b0;
             slot_next[slot].use_mask = 1'b0;
             slot_next[slot].defect_bad = 1'b0;
+            slot_next[slot].defect_bad_seen = 1'b0;
             slot_next[slot].learned = 1'b0;
           end
         end

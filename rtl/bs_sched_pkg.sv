@@ -39,7 +39,8 @@ package bs_sched_pkg;
     logic                    mask_known;  // result of the live lookup taken
     logic                    mask_built;
     logic                    use_mask;  // the next or last decode uses the mask
-    logic                    defect_bad;
+    logic                    defect_bad;  // as the completion reports it
+    logic                    defect_bad_seen;  // MASK_BAD taken, maybe too late for the packet
     logic                    learned;
   } slot_t;
 

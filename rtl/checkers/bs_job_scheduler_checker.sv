@@ -304,14 +304,16 @@ module bs_job_scheduler_checker
     end
   end
 
-  // One lookup per slot is outstanding, so a stale result can never carry the generation of a
-  // later lookup of its slot.
+  // A lookup is outstanding from its acceptance until its result, or until its slot stops being
+  // live, when the cache drops it. A slot's live bit is low for a cycle between two jobs, so no
+  // two lookups of one slot are outstanding and a wrapped generation cannot meet a stale lookup.
   logic [NUM_SLOTS-1:0] owed_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       owed_q <= '0;
     end else begin
+      owed_q <= owed_q & slot_live;
       if (result_valid) begin
         owed_q[result_tid.slot] <= 1'b0;
       end
@@ -325,9 +327,9 @@ module bs_job_scheduler_checker
   assert property (lookup_valid && lookup_ready && !lookup_prefetch |-> !owed_q[lookup_tid.slot])
   else $error("second lookup of slot %0d before the result of the first", lookup_tid.slot);
 
-  result_of_lookup :
+  result_of_live_lookup :
   assert property (result_valid |-> owed_q[result_tid.slot])
-  else $error("defect result for slot %0d without a lookup", result_tid.slot);
+  else $error("defect result for slot %0d without a live lookup", result_tid.slot);
 
   lookup_held :
   assert property (lookup_valid && !lookup_ready |=> lookup_valid && $stable(lookup))
