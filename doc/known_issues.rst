@@ -32,6 +32,7 @@ Verification weaknesses
 - The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends) are reached by choice of latencies, not forced at the cycle, and the tests cannot see whether the exact cycle was hit.
 - The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
+- The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
 
 - The status beat is sent before the learner runs, so the model expects its learned flag clear and checks the flag only in the completion entry. The specification does not say which it is.
 - The learner model has been checked only against the expectations that the directed tests derive from their stimulus, because the RTL has not yet written an entry.
@@ -49,3 +50,4 @@ Design weaknesses
 - A slot sends its defect lookup only after the result of the slot's previous lookup, even a stale one. A job that takes a slot just left by a job whose fill is still in flight therefore waits for that fill before its own lookup goes out.
 - The ready queue and the completion order take one slot a cycle. A mask step that becomes ready in the cycle a read ends, or a learner run that ends in the cycle a packet ends, enters a cycle later.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
+- The defect-map cache writes an entry back at about one beat every four cycles, because each beat is read from the line RAM only when the previous one has left. The expander also reads all 17 beats of an absent entry before it reports MASK_NONE.
