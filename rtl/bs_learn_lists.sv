@@ -69,7 +69,7 @@ module bs_learn_lists
   logic        [SLOT_COUNT_W-1:0] old_left_q;
   logic                           old_shift;
 
-  // Slot update
+  // Probe update
   always_comb begin
     probed_position = old_slot_q[probe_index].position;
     probed_stuck = old_slot_q[probe_index].stuck;

@@ -141,7 +141,7 @@ module bs_stuck_learner
     end
   end
 
-  // Slot beats are written into the lists a cycle after they arrive, so the port's input delay
+  // Entry beats are written into the lists a cycle after they arrive, so the port's input delay
   // does not meet the write select of the old list.
   logic                    capture_q;
   logic [BEAT_INDEX_W-1:0] capture_beat_q;
