@@ -121,8 +121,7 @@ task automatic learn_expect_dram(input logic [29:0] key);
   entry_beats_t wanted;
   logic [39:0]  address = model.key_entry_address(key);
   dram.peek_entry(address, held);
-  foreach (wanted[b]) wanted[b] = '0;
-  if (model.dram_image.exists(address)) wanted = model.dram_image[address];
+  model.image_entry(address, wanted);
   foreach (held[b]) begin
     if (held[b] != wanted[b]) begin
       tb_error($sformatf("DRAM entry of key 0x%08h beat %0d is 0x%032h, expected 0x%032h", key,
