@@ -711,14 +711,18 @@ package bs_ref_model_pkg;
       return entry_address(defect_base(), defect_size[4:0], key);
     endfunction
 
+    // Entries move beat by beat, because Verilator fails on whole-array copies out of the table.
     function void image_entry(dram_addr_t addr, output entry_beats_t beats);
-      if (dram_image.exists(addr)) beats = dram_image[addr];
-      else foreach (beats[b]) beats[b] = '0;
+      foreach (beats[b]) beats[b] = dram_image.exists(addr) ? dram_image[addr][b] : '0;
+    endfunction
+
+    function void image_store(dram_addr_t addr, entry_beats_t beats);
+      foreach (beats[b]) dram_image[addr][b] = beats[b];
     endfunction
 
     // Entries the test writes into DRAM before the cache can hold them.
     function void preload_entry(dram_addr_t addr, entry_beats_t beats);
-      dram_image[addr] = beats;
+      image_store(addr, beats);
     endfunction
 
     function void set_read_error(dram_addr_t addr);
@@ -727,7 +731,7 @@ package bs_ref_model_pkg;
 
     // A learner write-back as the DRAM port completed it. An error response leaves DRAM as it was.
     function void apply_learner_commit(dram_addr_t addr, entry_beats_t beats, bit okay);
-      if (okay) dram_image[addr] = beats;
+      if (okay) image_store(addr, beats);
       else defect_error = 1'b1;
     endfunction
 
@@ -910,8 +914,7 @@ package bs_ref_model_pkg;
         if (learn_writes[i].address == address && !learn_writes[i].error)
           return learn_writes[i].beats;
       end
-      if (dram_image.exists(address)) return dram_image[address];
-      foreach (beats[b]) beats[b] = '0;
+      image_entry(address, beats);
       return beats;
     endfunction
 
