@@ -64,10 +64,9 @@ package bs_ref_learner_pkg;
   endfunction
 
   // A promoted entry as the learner leaves it, slots given in any order.
-  function automatic defect_entry_t learn_promoted_entry(logic [KEY_W-1:0] key,
-                                                         int unsigned position[$],
-                                                         bit stuck[$], int unsigned promote,
-                                                         int unsigned next_column = 0);
+  function automatic defect_entry_t learn_promoted_entry(
+      logic [KEY_W-1:0] key, int unsigned position[$], bit stuck[$], int unsigned promote,
+      int unsigned next_column = 0);
     defect_entry_t entry = empty_entry(key);
     defect_slot_t  slots[$];
     foreach (position[i]) begin
@@ -80,8 +79,9 @@ package bs_ref_learner_pkg;
     end
     learn_sort_positions(slots);
     entry.next_column = next_column;
-    foreach (slots[i]) if (i < ENTRY_SLOTS) add_slot(entry, slots[i].position, slots[i].stuck,
-                                                     slots[i].hits, slots[i].age);
+    foreach (slots[i])
+    if (i < ENTRY_SLOTS)
+      add_slot(entry, slots[i].position, slots[i].stuck, slots[i].hits, slots[i].age);
     return entry;
   endfunction
 
@@ -125,9 +125,8 @@ package bs_ref_learner_pkg;
   endfunction
 
   // LEARNER
-  function automatic learn_result_t learn_run(input lookup_e outcome,
-                                              input defect_entry_t old, const ref learn_job_t job,
-                                              input learn_cfg_t cfg);
+  function automatic learn_result_t learn_run(input lookup_e outcome, input defect_entry_t old,
+                                              const ref learn_job_t job, input learn_cfg_t cfg);
     learn_result_t result;
     defect_slot_t  kept[$];
     defect_slot_t  fresh[$];
@@ -204,7 +203,9 @@ package bs_ref_learner_pkg;
       for (int i = 1; i < pool.size(); i++) begin
         int k = i - 1;
         slot = pool[i];
-        while (k >= 0 && learn_keeps_before(slot, pool[k], cfg.promote)) begin
+        while (k >= 0 && learn_keeps_before(
+            slot, pool[k], cfg.promote
+        )) begin
           pool[k+1] = pool[k];
           k--;
         end
@@ -220,8 +221,8 @@ package bs_ref_learner_pkg;
     result.entry.overflow = old.overflow + result.dropped_overflow;
     if (result.entry.overflow > 16'hFFFF) result.entry.overflow = 16'hFFFF;
     result.entry.next_column = (start + 1) % NUM_COLS;
-    foreach (pool[i]) add_slot(result.entry, pool[i].position, pool[i].stuck, pool[i].hits,
-                               pool[i].age);
+    foreach (pool[i])
+    add_slot(result.entry, pool[i].position, pool[i].stuck, pool[i].hits, pool[i].age);
     result.beats = learn_encode(result.entry);
     result.write = 1'b1;
     return result;
@@ -233,8 +234,14 @@ package bs_ref_learner_pkg;
   endfunction
 
   function automatic string learn_describe(defect_entry_t entry);
-    return $sformatf("key 0x%08h valid %0d slots %0d overflow %0d next column %0d", entry.key,
-                     entry.valid, entry.count, entry.overflow, entry.next_column);
+    return $sformatf(
+        "key 0x%08h valid %0d slots %0d overflow %0d next column %0d",
+        entry.key,
+        entry.valid,
+        entry.count,
+        entry.overflow,
+        entry.next_column
+    );
   endfunction
 
 endpackage

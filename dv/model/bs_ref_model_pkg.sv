@@ -743,18 +743,23 @@ package bs_ref_model_pkg;
       job.entry_addr = key_entry_address(job.key);
       defect_lookups++;
       image_entry(job.entry_addr, beats);
-      job.mask_result = mask_result(beats, dram_read_error.exists(job.entry_addr), job.key,
-                                    promote_level());
+      job.mask_result =
+          mask_result(beats, dram_read_error.exists(job.entry_addr), job.key, promote_level());
       promoted_positions(beats, promote_level(), positions);
       m_plane(positions, job.mask);
-      note($sformatf("%s lookup at 0x%010h gives %s with %0d positions", job.describe(),
-                     job.entry_addr, job.mask_result.name(), positions.size()));
+      note($sformatf(
+           "%s lookup at 0x%010h gives %s with %0d positions",
+           job.describe(),
+           job.entry_addr,
+           job.mask_result.name(),
+           positions.size()
+           ));
     endfunction
 
     // The job waits for the result here, so the defect-bad flag is exact.
     function void take_mask_result(bs_ref_job job);
-      if (!job.lookup_sent) error($sformatf("%s reached the mask step without a lookup",
-                                            job.describe()));
+      if (!job.lookup_sent)
+        error($sformatf("%s reached the mask step without a lookup", job.describe()));
       job.defect_bad = job.mask_result == RESULT_BAD;
     endfunction
 
@@ -769,8 +774,11 @@ package bs_ref_model_pkg;
     function void observe_dram_read(dram_addr_t addr, int unsigned id);
       stat[STAT_DEFECT_MISSES]++;
       if (!expected_reads.exists(addr))
-        error($sformatf("DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
-                        addr, id));
+        error($sformatf(
+              "DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
+              addr,
+              id
+              ));
     endfunction
 
     function void observe_fill(dram_addr_t addr, entry_beats_t beats, bit response_error);
@@ -788,7 +796,14 @@ package bs_ref_model_pkg;
       if (hits + misses < low || hits + misses > high)
         return $sformatf(
             "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
-            hits, misses, low, high, defect_lookups, learner_lookups, defect_prefetches);
+            hits,
+            misses,
+            low,
+            high,
+            defect_lookups,
+            learner_lookups,
+            defect_prefetches
+        );
       return "";
     endfunction
 
@@ -804,8 +819,9 @@ package bs_ref_model_pkg;
       foreach (jobs[i]) begin
         if (jobs[i].state == JOB_FINAL && jobs[i].tag == packet.tid) begin
           if (job == null) job = jobs[i];
-          if (count > 0 && cpl_matches(jobs[i], packet.data[count-1][31:0]) &&
-              packet.data[count-1][61:32] == jobs[i].key) begin
+          if (count > 0 && cpl_matches(
+                  jobs[i], packet.data[count-1][31:0]
+              ) && packet.data[count-1][61:32] == jobs[i].key) begin
             job = jobs[i];
             break;
           end
@@ -935,17 +951,24 @@ package bs_ref_model_pkg;
       input_job.x = job.x;
       foreach (input_job.d[c]) input_job.d[c] = '0;
       for (int r = 1; r < job.records.size(); r++)
-        foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
+      foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
 
       old_beats = entry_as_learned(address);
       outcome = lookup(old_beats, dram_read_error.exists(address), job.key);
       result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
       learn_runs++;
       count_learner_lookup();
-      note($sformatf("%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
-                     job.describe(), result.write ? "write" : "abandon", result.evidence_count,
-                     result.hits, result.flips, result.dropped_age, result.added,
-                     result.dropped_overflow));
+      note($sformatf(
+           "%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
+           job.describe(),
+           result.write ? "write" : "abandon",
+           result.evidence_count,
+           result.hits,
+           result.flips,
+           result.dropped_age,
+           result.added,
+           result.dropped_overflow
+           ));
       job.learn_result = result;
       if (!result.write) return;
 
@@ -981,25 +1004,49 @@ package bs_ref_model_pkg;
       if (address != write.address)
         error($sformatf("%s to 0x%010h, expected 0x%010h", where, address, write.address));
       if (failed != write.error)
-        error($sformatf("%s answered %s, the slave was set to %s", where, failed ? "error" : "OKAY",
-                        write.error ? "error" : "OKAY"));
+        error($sformatf(
+              "%s answered %s, the slave was set to %s",
+              where,
+              failed ? "error" : "OKAY",
+              write.error ? "error" : "OKAY"
+              ));
       seen = decode_entry(beats);
       wanted = decode_entry(write.beats);
       if (beats[0] != write.beats[0])
-        error($sformatf("%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
-                        where, learn_describe(seen), beats[0][127:112], beats[0],
-                        learn_describe(wanted), write.beats[0][127:112], write.beats[0]));
+        error($sformatf(
+              "%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
+              where,
+              learn_describe(
+                  seen
+              ),
+              beats[0][127:112],
+              beats[0],
+              learn_describe(
+                  wanted
+              ),
+              write.beats[0][127:112],
+              write.beats[0]
+              ));
       for (int s = 0; s < int'(ENTRY_SLOTS); s++) begin
         if (seen.slots[s] != wanted.slots[s]) begin
-          error($sformatf("%s slot %0d is %s, expected %s", where, s,
-                          learn_slot_text(seen.slots[s]), learn_slot_text(wanted.slots[s])));
+          error($sformatf(
+                "%s slot %0d is %s, expected %s",
+                where,
+                s,
+                learn_slot_text(
+                    seen.slots[s]
+                ),
+                learn_slot_text(
+                    wanted.slots[s]
+                )
+                ));
           break;
         end
       end
       for (int b = 1; b < int'(ENTRY_BEATS); b++) begin
         if (beats[b] != write.beats[b]) begin
-          error($sformatf("%s beat %0d is 0x%032h, expected 0x%032h", where, b, beats[b],
-                          write.beats[b]));
+          error($sformatf(
+                "%s beat %0d is 0x%032h, expected 0x%032h", where, b, beats[b], write.beats[b]));
           break;
         end
       end

@@ -564,8 +564,11 @@ module tb_top;
                model.defect_error
                ));
     if (model.learn_writes.size() != 0)
-      tb_error($sformatf("%0d predicted learner write-backs never reached DRAM, the first of job %0d",
-                         model.learn_writes.size(), model.learn_writes[0].job_serial));
+      tb_error($sformatf(
+               "%0d predicted learner write-backs never reached DRAM, the first of job %0d",
+               model.learn_writes.size(),
+               model.learn_writes[0].job_serial
+               ));
   endtask
 
   task automatic require_pool(int unsigned count = 1);

@@ -79,14 +79,14 @@ task automatic learn_wait_idle();
   if (!status[2]) return;
   reg_read_ok(ADDR_STAT + 16'(4 * STAT_DEFECT_HITS), hits);
   reg_read_ok(ADDR_STAT + 16'(4 * STAT_DEFECT_MISSES), misses);
-  $display("%0t still busy: STATUS 0x%08h, DEFECT_HITS %0d, DEFECT_MISSES %0d, %0d DRAM reads, %0d writes, %0d learner runs in the model",
-           $time, status, hits, misses, dram.read_log.size(), dram.write_log.size(),
-           model.learn_runs);
+  $display(
+      "%0t still busy: STATUS 0x%08h, DEFECT_HITS %0d, DEFECT_MISSES %0d, %0d DRAM reads, %0d writes, %0d learner runs in the model",
+      $time, status, hits, misses, dram.read_log.size(), dram.write_log.size(), model.learn_runs);
 endtask
 
 // Submits a job with its learn enable and returns its index in the model's job list.
-task automatic learn_submit(input logic [29:0] key, input step_e first_step,
-                            input step_e last_step, input bit learn, output int index,
+task automatic learn_submit(input logic [29:0] key, input step_e first_step, input step_e last_step,
+                            input bit learn, output int index,
                             input page_type_e page_type = PAGE_LOWER);
   logic err;
   while (model.queued.size() >= JOB_QUEUE_DEPTH - 1) @(posedge clk);
@@ -110,9 +110,15 @@ task automatic learn_expect_job(input int index, input status_e status, input bi
                                 input string what);
   bs_ref_job job = model.jobs[index];
   if (job.state != JOB_DONE || job.status != status || job.cpl.flags.learned != learned)
-    tb_error($sformatf("%s: %s ended %s learned %0d, expected %s learned %0d", what,
-                       job.describe(), job.status.name(), job.cpl.flags.learned, status.name(),
-                       learned));
+    tb_error($sformatf(
+             "%s: %s ended %s learned %0d, expected %s learned %0d",
+             what,
+             job.describe(),
+             job.status.name(),
+             job.cpl.flags.learned,
+             status.name(),
+             learned
+             ));
 endtask
 
 // The DRAM holds what the model holds, once the block is idle.
@@ -121,12 +127,16 @@ task automatic learn_expect_dram(input logic [29:0] key);
   entry_beats_t wanted;
   logic [39:0]  address = model.key_entry_address(key);
   dram.peek_entry(address, held);
-  foreach (wanted[b]) wanted[b] = '0;
-  if (model.dram_image.exists(address)) wanted = model.dram_image[address];
+  model.image_entry(address, wanted);
   foreach (held[b]) begin
     if (held[b] != wanted[b]) begin
-      tb_error($sformatf("DRAM entry of key 0x%08h beat %0d is 0x%032h, expected 0x%032h", key,
-                         b, held[b], wanted[b]));
+      tb_error($sformatf(
+               "DRAM entry of key 0x%08h beat %0d is 0x%032h, expected 0x%032h",
+               key,
+               b,
+               held[b],
+               wanted[b]
+               ));
       break;
     end
   end
@@ -149,13 +159,14 @@ endfunction
 
 // Fills an entry from slots given in any order.
 function automatic defect_entry_t learn_entry_of(logic [29:0] key, defect_slot_t slots[$],
-                                                int unsigned next_column = 0,
-                                                int unsigned overflow = 0);
+                                                 int unsigned next_column = 0,
+                                                 int unsigned overflow = 0);
   defect_entry_t entry = empty_entry(key);
   learn_sort_positions(slots);
   entry.next_column = next_column;
   entry.overflow = overflow;
-  foreach (slots[i]) add_slot(entry, slots[i].position, slots[i].stuck, slots[i].hits, slots[i].age);
+  foreach (slots[i])
+  add_slot(entry, slots[i].position, slots[i].stuck, slots[i].hits, slots[i].age);
   return entry;
 endfunction
 
@@ -165,7 +176,8 @@ function automatic bit learn_data_bit(logic [29:0] key, int unsigned position);
 endfunction
 
 task automatic learn_drop_stuck(input logic [29:0] key);
-  for (int i = flash.stuck.size() - 1; i >= 0; i--) if (flash.stuck[i].key == key) flash.stuck.delete(i);
+  for (int i = flash.stuck.size() - 1; i >= 0; i--)
+    if (flash.stuck[i].key == key) flash.stuck.delete(i);
 endtask
 
 task automatic learn_expect_slot(input defect_entry_t entry, input int unsigned position,
@@ -177,8 +189,16 @@ task automatic learn_expect_slot(input defect_entry_t entry, input int unsigned 
     return;
   end
   if (entry.slots[s].stuck != stuck || entry.slots[s].hits != count || entry.slots[s].age != age)
-    tb_error($sformatf("%s: %s, expected stuck %0d count %0d age %0d", what,
-                       learn_slot_text(entry.slots[s]), stuck, count, age));
+    tb_error($sformatf(
+             "%s: %s, expected stuck %0d count %0d age %0d",
+             what,
+             learn_slot_text(
+                 entry.slots[s]
+             ),
+             stuck,
+             count,
+             age
+             ));
 endtask
 
 task automatic learn_expect_absent(input defect_entry_t entry, input int unsigned position,
@@ -250,7 +270,8 @@ task automatic test_learn_matching();
     learn_expect_slot(entry, position[1], !learn_data_bit(key, position[1]), n, 0, "wrong cell");
     learn_expect_slot(entry, position[2], learn_data_bit(key, position[2]), 2, n, "aged slot");
     learn_expect_slot(entry, position[3], learn_data_bit(key, position[3]), 6, 4, "promoted slot");
-    for (int i = 4; i < position.size(); i++) learn_expect_absent(entry, position[i], "matching cell");
+    for (int i = 4; i < position.size(); i++)
+    learn_expect_absent(entry, position[i], "matching cell");
   end
   learn_expect_dram(key);
   flow_finish();
@@ -280,7 +301,8 @@ task automatic test_learn_opposite();
   learn_expect_slot(entry, position[0], !data[0], 1, 0, "unpromoted, opposite");
   learn_expect_slot(entry, position[1], !data[1], 1, 0, "promoted, opposite");
   learn_expect_slot(entry, position[2], !data[2], 2, 0, "same direction");
-  if (entry.next_column != 0) tb_error($sformatf("next scan column %0d after 143", entry.next_column));
+  if (entry.next_column != 0)
+    tb_error($sformatf("next scan column %0d after 143", entry.next_column));
   learn_expect_dram(key);
   flow_finish();
 endtask
@@ -341,10 +363,14 @@ task automatic test_learn_capacity();
   // old slots on quiet cells: 20 promoted, 10 at count 2, 34 at count 1
   for (int i = 0; i < int'(ENTRY_SLOTS); i++) begin
     int unsigned spot;
-    do spot = $urandom_range(CODE_BITS - 1); while (learn_find(learn_entry_of(key, slots), spot) >= 0 ||
-                                                   spot inside {position});
-    slots.push_back(learn_slot(spot, 1'($urandom), (i < 20) ? 3 + i % 13 : (i < 30) ? 2 : 1,
-                               $urandom_range(6)));
+    do
+    spot = $urandom_range(CODE_BITS - 1);
+    while (learn_find(
+        learn_entry_of(key, slots), spot
+    ) >= 0 || spot inside {position});
+    slots.push_back(learn_slot(
+                    spot, 1'($urandom), (i < 20) ? 3 + i % 13 : (i < 30) ? 2 : 1, $urandom_range(6)
+                    ));
   end
   learn_preload(learn_entry_of(key, slots, 100, 16'hFFC0 + 20));
   learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
@@ -355,9 +381,11 @@ task automatic test_learn_capacity();
     tb_error($sformatf("full entry after one job: %s", learn_describe(entry)));
   if (model.jobs[index].learn_result.added != ENTRY_SLOTS ||
       model.jobs[index].learn_result.dropped_overflow != ENTRY_SLOTS)
-    tb_error($sformatf("%0d positions added and %0d dropped, expected 64 and 64",
-                       model.jobs[index].learn_result.added,
-                       model.jobs[index].learn_result.dropped_overflow));
+    tb_error($sformatf(
+             "%0d positions added and %0d dropped, expected 64 and 64",
+             model.jobs[index].learn_result.added,
+             model.jobs[index].learn_result.dropped_overflow
+             ));
   kept = 0;
   foreach (slots[i]) if (slots[i].hits >= 2 && learn_find(entry, slots[i].position) >= 0) kept++;
   if (kept != 30) tb_error($sformatf("%0d of the 30 slots counted 2 or more survived", kept));
@@ -403,8 +431,8 @@ task automatic test_learn_parity_columns();
       tb_error($sformatf("job %0d added %0d positions", n, model.jobs[index].learn_result.added));
     foreach (parity[i]) begin
       if (n == 0) learn_expect_absent(entry, parity[i], "parity cell scanned last");
-      else learn_expect_slot(entry, parity[i], !learn_data_bit(key, parity[i]), n, 0,
-                             "parity cell");
+      else
+        learn_expect_slot(entry, parity[i], !learn_data_bit(key, parity[i]), n, 0, "parity cell");
     end
 
     // jump the scan column to the parity columns, as many jobs would
@@ -437,8 +465,9 @@ task automatic test_learn_miscorrection();
   foreach (index[i]) begin
     bs_ref_job job = model.jobs[index[i]];
     if (job.status != STATUS_UNCORRECTABLE || !job.cpl.flags.crc_failed || job.cpl.flags.learned)
-      tb_error($sformatf("%s ends 0x%08h, expected uncorrectable with the CRC failed", job.describe(),
-                         job.cpl));
+      tb_error($sformatf(
+               "%s ends 0x%08h, expected uncorrectable with the CRC failed", job.describe(), job.cpl
+               ));
   end
   if (dram.write_log.size() != writes) tb_error("a miscorrected codeword was written to the table");
   if (model.stat[STAT_LEARN_COMMITS] != commits) tb_error("the model counted a commit");
@@ -449,9 +478,10 @@ task automatic test_learn_write_error();
   logic [29:0] key;
   int unsigned position[$];
   int          index;
-  int unsigned reads_before;
-  logic [31:0] value;
-  logic [39:0] address;
+  int            reads_before;
+  logic [31:0]   value;
+  logic [39:0]   address;
+  defect_entry_t entry;
   learn_setup();
   key = flow_new_key();
   learn_page(key, 17, 5, 0, position);
@@ -480,8 +510,9 @@ task automatic test_learn_write_error();
   learn_wait_idle();
   learn_expect_job(index, STATUS_OK, 1'b1, "job after the failed write");
   foreach (dram.read_log[i]) if (dram.read_log[i].addr == address) reads_before--;
-  if (int'(reads_before) >= 0) tb_error("the entry was not read again after the failed write");
-  if (learn_image(key).slots[0].hits != 2) tb_error("the failed write reached the model's table");
+  if (reads_before >= 0) tb_error("the entry was not read again after the failed write");
+  entry = learn_image(key);
+  if (entry.slots[0].hits != 2) tb_error("the failed write reached the model's table");
   learn_expect_dram(key);
   flow_finish();
 endtask
@@ -490,10 +521,13 @@ endtask
 function automatic void learn_same_set(logic [29:0] first, int unsigned count,
                                        ref logic [29:0] keys[$]);
   logic [39:0] address = model.key_entry_address(first);
+  logic [29:0] candidate = first;
   keys.delete();
   keys.push_back(first);
-  for (logic [29:0] candidate = first + 1; keys.size() < count; candidate++) begin
-    logic [39:0] other = model.key_entry_address(candidate);
+  while (keys.size() < count) begin
+    logic [39:0] other;
+    candidate++;
+    other = model.key_entry_address(candidate);
     if (other[12:9] == address[12:9] && other != address) begin
       bit fresh = 1'b1;
       foreach (keys[i]) if (model.key_entry_address(keys[i]) == other) fresh = 1'b0;
@@ -517,8 +551,7 @@ task automatic test_learn_set_race();
     dram.set_backpressure($urandom_range(90, 30));
     for (int n = 0; n < 8; n++) begin
       int unsigned pick = $urandom_range(keys.size() - 1);
-      learn_submit(keys[pick], STEP_HARD, (n % 3 == 0) ? STEP_MASK : STEP_SOFT2, n % 3 != 2,
-                   index);
+      learn_submit(keys[pick], STEP_HARD, (n % 3 == 0) ? STEP_MASK : STEP_SOFT2, n % 3 != 2, index);
     end
     learn_wait_idle();
   end
@@ -574,8 +607,8 @@ task automatic test_learn_two_jobs();
   foreach (position[i]) learn_expect_slot(entry, position[i], stuck[i], 11, 0, "after 8 runs");
   foreach (masked[i]) begin
     if (!model.jobs[masked[i]].cpl.flags.mask_applied || model.jobs[masked[i]].status != STATUS_OK)
-      tb_error($sformatf("%s ends 0x%08h", model.jobs[masked[i]].describe(),
-                         model.jobs[masked[i]].cpl));
+      tb_error($sformatf(
+               "%s ends 0x%08h", model.jobs[masked[i]].describe(), model.jobs[masked[i]].cpl));
   end
   learn_expect_dram(key);
   flow_finish();
@@ -651,8 +684,8 @@ task automatic test_learn_promote_then_mask();
     learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
   end
   foreach (position[i])
-  learn_expect_slot(learn_image(key), position[i], !learn_data_bit(key, position[i]), 3, 0,
-                    "learned cell");
+    learn_expect_slot(learn_image(key), position[i], !learn_data_bit(key, position[i]), 3, 0,
+                      "learned cell");
 
   // the same page, now worn: reads whose 3-bit decode fails decode with the mask
   flash.set_page(key, word, LEARN_WORN_RBER, 20000);
@@ -750,8 +783,8 @@ task automatic test_mask_fer();
     if (masked && ok && !job.cpl.flags.mask_applied)
       tb_error($sformatf("frame %0d decoded without its mask", n));
     if (!ok) failures++;
-    if (handle != 0) $fdisplay(handle, "%0d %0d %0d %0d", n, ok, job.cpl.iterations,
-                               job.cpl.flags.mask_applied);
+    if (handle != 0)
+      $fdisplay(handle, "%0d %0d %0d %0d", n, ok, job.cpl.iterations, job.cpl.flags.mask_applied);
   end
   if (handle != 0) $fclose(handle);
   $display("mask fer: %s, wear %0.3f, frames %0d to %0d, %0d failures", mode, wear, first,
@@ -775,13 +808,23 @@ endtask
 
 final begin
   if (model != null && model.learn_runs > 0)
-    $display("learner: %0d runs, %0d write-backs checked, DRAM %0d reads and %0d writes",
-             model.learn_runs, learn_writes_seen, dram.read_log.size(), dram.write_log.size());
+    $display(
+        "learner: %0d runs, %0d write-backs checked, DRAM %0d reads and %0d writes",
+        model.learn_runs,
+        learn_writes_seen,
+        dram.read_log.size(),
+        dram.write_log.size()
+    );
   if ($test$plusargs("DRAM_TRACE")) begin
     foreach (dram.read_log[i])
-      $display("  read 0x%010h id %0d accepted %0d last beat %0d", dram.read_log[i].addr,
-               dram.read_log[i].id, dram.read_log[i].accept_cycle, dram.read_log[i].last_cycle);
+    $display(
+        "  read 0x%010h id %0d accepted %0d last beat %0d",
+        dram.read_log[i].addr,
+        dram.read_log[i].id,
+        dram.read_log[i].accept_cycle,
+        dram.read_log[i].last_cycle
+    );
     foreach (model.jobs[i])
-      $display("  %s packet end %0d", model.jobs[i].describe(), model.jobs[i].done_cycle);
+    $display("  %s packet end %0d", model.jobs[i].describe(), model.jobs[i].done_cycle);
   end
 end
