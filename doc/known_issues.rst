@@ -12,8 +12,7 @@ Failing tests
 -------------
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet.
-- ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of columns 128 to 141 are learned and promoted, but those of columns 142 and 143 never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches column 142 it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
-- ``defect_generation_wrap`` (xfail): a lookup that outlives its job is still waiting for a slow fill when 64 later requests of the slot bring the generation back to its value. The next job on a key without an entry is then decoded with the old job's mask and reports the mask applied. The scheduler must not send a slot's lookup while an earlier result of that slot is still to come.
+- ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of the lower columns are learned and promoted, but those of the last two or three columns (from 141 or 142 up, by simulator, since their random streams differ) never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches these columns it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
 
 Features not yet built
 ----------------------
@@ -41,6 +40,8 @@ Verification weaknesses
 - The learner model has been checked only against the expectations that the directed tests derive from their stimulus, because the RTL has not yet written an entry.
 - In ``learn_two_jobs`` the learner's commits keep the promoted set, so the mask of an overlapping expansion is the same whether it sees the old entry or the new one. An expander that mixed old and new slots with the same promoted positions would pass.
 - ``learn_set_race`` reaches a same-set fill close to a learner write-back by timing, and only reports how often it did. It cannot tell whether a prefetch met the learner's pinned line at the very cycle of the lookup.
+- The learner's reference model was written by the learner's designer, from the specification but not independently of the RTL, so a rule misread in both would pass. Its reading of "dropped when its age reaches ``AGE_LIMIT``" is an age at or above the limit after the increment, which also drops slots loaded with an age above a lowered limit.
+- The learner testbench plays the cache from the interface definition alone, before the cache exists. The learner takes an answer only after the cycle of its accepted lookup, and its checker flags an earlier one, so the two units must agree on that when they meet.
 
 Design weaknesses
 -----------------

@@ -54,15 +54,8 @@ task automatic test_pending();
     keys.push_back(key_in_set(index, keys));
     store(keys[index], promoted_entry(keys[index], 20));
   end
-  fork
-    begin
-      foreach (keys[index]) prefetch(keys[index]);
-    end
-    begin
-      repeat (3) @(posedge clk);
-      foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
-    end
-  join
+  foreach (keys[index]) prefetch(keys[index]);
+  foreach (keys[index]) lookup(index % NUM_SLOTS, keys[index]);
   wait_results();
   // Two lookups of one entry while the fill is in flight.
   keys.push_back(key_in_set(7, keys));
@@ -138,7 +131,17 @@ task automatic test_pinned();
   if (expected.size() != 1) fail("the lookup into a pinned set did not wait");
   u_dram.hold_reads = 1'b0;
   wait_results();
-  // The first fill was the least recently used line and was replaced.
+  wait_quiet();
+  // LRU order in another set, filled in key order.
+  keys.delete();
+  for (int index = 0; index < 6; index++) begin
+    keys.push_back(key_in_set(6, keys));
+    store(keys[index], promoted_entry(keys[index], 10));
+  end
+  for (int index = 0; index < 4; index++) prefetch(keys[index]);
+  wait_quiet();
+  lookup(0, keys[4]);
+  wait_results();
   reads = u_dram.read_log.size();
   for (int index = 1; index < 5; index++) lookup(index % NUM_SLOTS, keys[index]);
   wait_results();
@@ -458,6 +461,23 @@ task automatic test_learn();
   learn_commit(next, error);
   wait_results();
   if (table_entry(keys[5]) != next) fail("commit after the expander did not reach DRAM");
+  // A fill owner still waiting for the expander holds off the commit of its line.
+  keys.push_back(key_in_set(7, keys));
+  keys.push_back(key_in_set(8, keys));
+  store(keys[6], promoted_entry(keys[6], 64));
+  store(keys[7], promoted_entry(keys[7], 20));
+  lookup(0, keys[6]);
+  wait_results();
+  u_dram.latency_min = 2;
+  u_dram.latency_max = 4;
+  lookup(0, keys[6]);
+  lookup(1, keys[7]);
+  learn_lookup(keys[7], outcome, beats);
+  learner++;
+  next = promoted_entry(keys[7], 40);
+  learn_commit(next, error);
+  wait_results();
+  if (error || table_entry(keys[7]) != next) fail("commit behind a fill owner failed");
   check_statistics(0, 0, learner);
 endtask
 
