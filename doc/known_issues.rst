@@ -13,7 +13,7 @@ Failing tests
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
 - ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of the lower columns are learned and promoted, but those of the last two or three columns (from 141 or 142 up, by simulator, since their random streams differ) never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches these columns it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
-- ``defect_stale_lookup`` and ``defect_generation_wrap`` (xfail): the scheduler now keeps a slot's live bit low between two jobs and sends the next job's lookup without waiting for a stale result, as the specification has settled. The cache does not yet drop the lookups of a slot whose live bit is low, so it still reports their results, and its checker flags the second lookup of the slot. After 64 requests of the slot a stale result can then carry the new job's generation and apply the old job's mask.
+- ``defect_stale_lookup``, ``defect_generation_wrap`` and ``defect_result_at_end`` (xfail): the scheduler now keeps a slot's live bit low between two jobs and sends the next job's lookup without waiting for a stale result, as the specification has settled. The cache does not yet drop the lookups of a slot whose live bit is low, so it still reports their results. The scheduler's checker flags such a result, and the cache's checker flags the second lookup of the slot. After 64 requests of the slot a stale result can then carry the new job's generation and apply the old job's mask.
 
 Features not yet built
 ----------------------
