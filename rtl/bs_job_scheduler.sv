@@ -69,6 +69,15 @@ module bs_job_scheduler (
     return enable && op == DRAIN_SEND_DATA && reads >= LEARN_MIN_READS;
   endfunction
 
+  function automatic logic flags_fixed(slot_state_e state, drain_op_e op);
+    case (state)
+      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_LEARNED, SLOT_COMPLETE, SLOT_FREE:
+      return 1'b1;
+      SLOT_DRAINING: return op != DRAIN_CRC_CHECK;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic logic [SLOT_W-1:0] lowest(logic [NUM_SLOTS-1:0] slots);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -450,10 +459,9 @@ module bs_job_scheduler (
       // A late MASK_BAD reaches the completion only while no packet command of the slot is
       // offered or sent, so the status beat and the completion entry agree and the command
       // holds still.
-      if (slot_next[slot].defect_bad_seen && !((slot_q[slot].state == SLOT_DRAIN_WAIT) ||
-          ((slot_q[slot].state == SLOT_DRAINING) && (slot_q[slot].drain_op != DRAIN_CRC_CHECK)) ||
-          (slot_q[slot].state == SLOT_LEARN_WAIT) || (slot_q[slot].state == SLOT_LEARNING) ||
-          (slot_q[slot].state == SLOT_LEARNED) || (slot_q[slot].state == SLOT_COMPLETE))) begin
+      if (slot_next[slot].defect_bad_seen && !flags_fixed(
+              slot_q[slot].state, slot_q[slot].drain_op
+          )) begin
         slot_next[slot].defect_bad = 1'b1;
       end
 
