@@ -3,7 +3,7 @@ module bs_learn_lists
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
-    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + POSITION_W
+    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
@@ -14,6 +14,7 @@ module bs_learn_lists
     input  logic [AXI_DATA_W-1:0]                        capture_data,
     input  logic                                         init,           // pulse before the scan
     input  logic [SLOT_COUNT_W-1:0]                      init_count,
+    input  logic [COL_W-1:0]                             first_column,
     input  logic                                         probe_valid,
     input  logic [ENTRY_SLOT_W-1:0]                      probe_index,
     input  logic                                         probe_h,
@@ -41,6 +42,7 @@ module bs_learn_lists
   typedef struct packed {
     logic [POSITION_W-1:0] position;
     logic                  stuck;
+    logic                  wrapped;  // column below c0
   } new_slot_t;
 
   function automatic defect_slot_t slot_of(logic [POSITION_W-1:0] position, logic stuck,
@@ -58,6 +60,7 @@ module bs_learn_lists
   defect_slot_t [ENTRY_SLOTS-1:0] old_slot_q;
   logic         [ENTRY_SLOTS-1:0] alive_q;
   logic         [ENTRY_SLOTS-1:0] promoted_q;
+  logic         [ENTRY_SLOTS-1:0] old_wrapped_q;
   logic        [SLOT_COUNT_W-1:0] alive_count_q;
   logic        [POSITION_W-1:0]   probed_position;
   logic                           probed_stuck;
@@ -123,6 +126,16 @@ module bs_learn_lists
     end
   end
 
+  // Scan order of the old slots is fixed once the header and slots are in, so it is registered at
+  // init and kept off the search's bit select.
+  always_ff @(posedge clk) begin
+    if (init) begin
+      for (int index = 0; index < ENTRY_SLOTS; index++) begin
+        old_wrapped_q[index] <= old_slot_q[index].position[POSITION_W-1-:COL_W] < first_column;
+      end
+    end
+  end
+
   for (genvar index = 0; index < ENTRY_SLOTS; index++) begin : g_old_position
     assign old_position[index] = old_slot_q[index].position;
   end
@@ -158,11 +171,15 @@ module bs_learn_lists
   always_ff @(posedge clk) begin
     if (insert) begin
       if (insert_at == '0) begin
-        new_slot_q[0] <= '{position: found_position, stuck: found_h};
+        new_slot_q[0] <= '{position: found_position, stuck: found_h, wrapped: found_wrapped};
       end
       for (int index = 1; index < ENTRY_SLOTS; index++) begin
         if (index == 32'(insert_at)) begin
-          new_slot_q[index] <= '{position: found_position, stuck: found_h};
+          new_slot_q[index] <= '{
+              position: found_position,
+              stuck: found_h,
+              wrapped: found_wrapped
+          };
         end else if (index > 32'(insert_at)) begin
           new_slot_q[index] <= new_slot_q[index-1];
         end
@@ -178,7 +195,7 @@ module bs_learn_lists
   assign new_count = new_count_q;
 
   // CANDIDATE KEYS
-  // Higher keys win: promoted, then count, then lower age, then lower position.
+  // Higher keys win: promoted, then count, then lower age, then earlier in scan order from c0.
   logic new_promoted;
 
   assign new_promoted = promote_threshold <= 4'd1;
@@ -187,11 +204,15 @@ module bs_learn_lists
     for (int index = 0; index < ENTRY_SLOTS; index++) begin
       candidate_valid[index] = alive_q[index];
       candidate_key[index] = {
-        promoted_q[index], old_slot_q[index].count, ~old_slot_q[index].age, ~old_slot_q[index].position
+        promoted_q[index],
+        old_slot_q[index].count,
+        ~old_slot_q[index].age,
+        ~old_wrapped_q[index],
+        ~old_slot_q[index].position
       };
       candidate_valid[ENTRY_SLOTS+index] = index < 32'(new_count_q);
       candidate_key[ENTRY_SLOTS+index] = {
-        new_promoted, HIT_COUNT_W'(1), ~AGE_W'(0), ~new_slot_q[index].position
+        new_promoted, HIT_COUNT_W'(1), ~AGE_W'(0), ~new_slot_q[index].wrapped, ~new_slot_q[index].position
       };
     end
   end

@@ -4,7 +4,7 @@ module bs_learn_select
   import bs_defect_pkg::*;
 #(
     parameter int unsigned CANDIDATES = 2 * ENTRY_SLOTS,
-    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + POSITION_W
+    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
 ) (
     input  logic                                  clk,
     input  logic                                  rst_n,

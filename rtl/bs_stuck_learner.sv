@@ -14,7 +14,7 @@ module bs_stuck_learner
   import bs_defect_pkg::*;
 
   localparam int unsigned CANDIDATES = 2 * ENTRY_SLOTS;
-  localparam int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + POSITION_W;
+  localparam int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W;
   localparam int unsigned TOTAL_W = SLOT_COUNT_W + 1;
   localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(ENTRY_BEATS - 1);
   localparam logic [OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
@@ -322,6 +322,7 @@ module bs_stuck_learner
       .capture_data     (capture_data_q),
       .init             (scan_start_q),
       .init_count       (old_count_q),
+      .first_column     (first_column_q),
       .probe_valid      (probe_valid),
       .probe_index      (probe_index),
       .probe_h          (probe_h),
