@@ -11,7 +11,6 @@ Missed targets
 Failing tests
 -------------
 
-- ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of the lower columns are learned and promoted, but those of the last two or three columns (from 141 or 142 up, by simulator, since their random streams differ) never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches these columns it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
 
 Features not yet built
 ----------------------

@@ -680,6 +680,29 @@ module tb_learner;
     clean_planes(2);
     random_errors(2, 300, 0);
     job(2, READ_SOFT3, PAGE_TOP);
+    cfg.promote_threshold = 4'd3;
+
+    // equal ranks across the wrap, kept in scan order from column 140
+    empty_entry(140);
+    for (int index = 0; index < 40; index++) begin
+      dram_entry.slots[index] = slot_value(3 * Z + 2 * index, 0, 2, 4);
+    end
+    dram_entry.count = 40;
+    clean_planes(0);
+    for (int index = 0; index < 40; index++) begin
+      set_error(0, 3 * Z + 2 * index, 1);
+      set_error(0, 142 * Z + 5 * index, 1);
+    end
+    job(0);
+    for (int index = 0; index < 40; index++) begin
+      expect_slot("scan order tie", 142 * Z + 5 * index, 1, 1, 0);
+      if (index < 24) expect_slot("scan order tie", 3 * Z + 2 * index, 1, 1, 0);
+      else expect_absent_slot("scan order tie", 3 * Z + 2 * index);
+    end
+    if (dram_entry.overflow != 16) begin
+      $error("scan order tie: overflow %0d, expected 16", dram_entry.overflow);
+      errors++;
+    end
   endtask
 
   task automatic test_high_columns();

@@ -119,8 +119,9 @@ package tb_learner_model_pkg;
       return value_magnitude >= cfg.reliability;
     endfunction
 
-    // Higher ranks first: promoted, count, lower age, lower position.
-    static function bit ranks_above(model_slot_t first, model_slot_t second, int promote);
+    // Higher ranks first: promoted, count, lower age, earlier in this job's scan order.
+    static function bit ranks_above(model_slot_t first, model_slot_t second, int promote,
+                                    int first_column);
       bit first_promoted;
       bit second_promoted;
       first_promoted = first.count >= promote;
@@ -128,7 +129,11 @@ package tb_learner_model_pkg;
       if (first_promoted != second_promoted) return first_promoted;
       if (first.count != second.count) return first.count > second.count;
       if (first.age != second.age) return first.age < second.age;
-      return first.position < second.position;
+      return scan_rank(first.position, first_column) < scan_rank(second.position, first_column);
+    endfunction
+
+    static function int scan_rank(int position, int first_column);
+      return (position - int'(Z) * first_column + int'(CODE_BITS)) % int'(CODE_BITS);
     endfunction
 
     // UPDATE
@@ -226,7 +231,7 @@ package tb_learner_model_pkg;
       if (kept_count > MAX_SLOTS) begin
         for (int outer = 0; outer < kept_count; outer++) begin
           for (int inner = 0; inner + 1 < kept_count - outer; inner++) begin
-            if (ranks_above(kept[inner+1], kept[inner], cfg.promote)) begin
+            if (ranks_above(kept[inner+1], kept[inner], cfg.promote, first_column)) begin
               swap = kept[inner];
               kept[inner] = kept[inner+1];
               kept[inner+1] = swap;
