@@ -831,7 +831,7 @@ module tb_learner;
       mode = read_mode_e'($urandom_range(2));
       cfg.reliability = 4'($urandom_range(8));
       cfg.promote_threshold = 4'($urandom_range(5));
-      cfg.age_limit = 4'($urandom_range(1, 15));
+      cfg.age_limit = 4'($urandom_range(15));
       if ($urandom_range(3) == 0) random_tables();
       case ($urandom_range(
           5
