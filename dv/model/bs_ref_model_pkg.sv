@@ -310,7 +310,7 @@ package bs_ref_model_pkg;
     logic [31:0]    defect_base_lo;
     logic [31:0]    defect_base_hi;
     logic [31:0]    defect_size;
-    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    entry_beat_t    dram_words[dram_addr_t];  // beat b of an entry at its address + 16 b
     bit             dram_read_error[dram_addr_t];
     bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
@@ -711,13 +711,19 @@ package bs_ref_model_pkg;
       return entry_address(defect_base(), defect_size[4:0], key);
     endfunction
 
-    // Entries move beat by beat, because Verilator fails on whole-array copies out of the table.
+    // The table is held as single beats, because Verilator fails on an associative array of
+    // unpacked entries.
     function void image_entry(dram_addr_t addr, output entry_beats_t beats);
-      foreach (beats[b]) beats[b] = dram_image.exists(addr) ? dram_image[addr][b] : '0;
+      dram_addr_t word;
+      foreach (beats[b]) begin
+        word = addr + dram_addr_t'(16 * b);
+        beats[b] = '0;
+        if (dram_words.exists(word)) beats[b] = dram_words[word];
+      end
     endfunction
 
     function void image_store(dram_addr_t addr, entry_beats_t beats);
-      foreach (beats[b]) dram_image[addr][b] = beats[b];
+      foreach (beats[b]) dram_words[addr+dram_addr_t'(16*b)] = beats[b];
     endfunction
 
     // Entries the test writes into DRAM before the cache can hold them.
