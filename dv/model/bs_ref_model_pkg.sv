@@ -188,6 +188,7 @@ package bs_ref_model_pkg;
     bit               masked_decode;  // the last decode used the mask
     bit               defect_bad;
     bit               defect_bad_either;  // the job ended before it needed the lookup result
+    bit               result_needed;
 
     // EXPECTED RESULT
     status_e          status;
@@ -213,6 +214,7 @@ package bs_ref_model_pkg;
       masked_decode = 1'b0;
       defect_bad = 1'b0;
       defect_bad_either = 1'b0;
+      result_needed = 1'b0;
     endfunction
 
     function bit needs_entry();
@@ -302,6 +304,7 @@ package bs_ref_model_pkg;
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
     bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
     longint unsigned defect_lookups;  // scheduler lookups, exact
+    longint unsigned defect_lookups_needed;  // lookups whose job waited for the result
     longint unsigned defect_prefetches;  // prefetches sent, some may be dropped
     longint unsigned learner_lookups;
 
@@ -352,6 +355,7 @@ package bs_ref_model_pkg;
       learn_writes_cut = learn_writes;
       learn_writes.delete();
       defect_lookups = 0;
+      defect_lookups_needed = 0;
       defect_prefetches = 0;
       learner_lookups = 0;
       learn_cfg = RESET_LEARN_CFG;
@@ -443,6 +447,7 @@ package bs_ref_model_pkg;
         ADDR_STAT_CLEAR: begin
           foreach (stat[n]) stat[n] = 0;
           defect_lookups = 0;
+          defect_lookups_needed = 0;
           defect_prefetches = 0;
           learner_lookups = 0;
         end
@@ -771,6 +776,8 @@ package bs_ref_model_pkg;
       if (!job.lookup_sent)
         error($sformatf("%s reached the mask step without a lookup", job.describe()));
       job.defect_bad = job.mask_result == RESULT_BAD;
+      if (!job.result_needed) defect_lookups_needed++;
+      job.result_needed = 1'b1;
     endfunction
 
     // A result that arrives after the job has ended may or may not reach its completion.
@@ -798,11 +805,12 @@ package bs_ref_model_pkg;
       end
     endfunction
 
-    // Hits and misses depend on cache timing. Their sum lies between the lookups and the
-    // lookups with every prefetch.
+    // Hits and misses depend on cache timing. The cache drops the lookup of a job that has left
+    // its slot, maybe before it is counted, so only lookups whose job waited for the result are
+    // sure to count.
     function string check_defect_counts(longint unsigned hits, longint unsigned misses);
-      longint unsigned low = defect_lookups + learner_lookups;
-      longint unsigned high = low + defect_prefetches;
+      longint unsigned low = defect_lookups_needed + learner_lookups;
+      longint unsigned high = defect_lookups + learner_lookups + defect_prefetches;
       if (hits + misses < low || hits + misses > high)
         return $sformatf(
             "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
