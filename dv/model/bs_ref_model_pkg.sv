@@ -188,6 +188,7 @@ package bs_ref_model_pkg;
     bit               masked_decode;  // the last decode used the mask
     bit               defect_bad;
     bit               defect_bad_either;  // the job ended before it needed the lookup result
+    bit               result_needed;
 
     // EXPECTED RESULT
     status_e          status;
@@ -213,6 +214,7 @@ package bs_ref_model_pkg;
       masked_decode = 1'b0;
       defect_bad = 1'b0;
       defect_bad_either = 1'b0;
+      result_needed = 1'b0;
     endfunction
 
     function bit needs_entry();
@@ -302,6 +304,7 @@ package bs_ref_model_pkg;
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
     bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
     longint unsigned defect_lookups;  // scheduler lookups, exact
+    longint unsigned defect_lookups_needed;  // lookups whose job waited for the result
     longint unsigned defect_prefetches;  // prefetches sent, some may be dropped
     longint unsigned learner_lookups;
 
@@ -310,7 +313,7 @@ package bs_ref_model_pkg;
     logic [31:0]    defect_base_lo;
     logic [31:0]    defect_base_hi;
     logic [31:0]    defect_size;
-    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    entry_beat_t    dram_words[dram_addr_t];  // beat b of an entry at its address + 16 b
     bit             dram_read_error[dram_addr_t];
     bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
@@ -352,6 +355,7 @@ package bs_ref_model_pkg;
       learn_writes_cut = learn_writes;
       learn_writes.delete();
       defect_lookups = 0;
+      defect_lookups_needed = 0;
       defect_prefetches = 0;
       learner_lookups = 0;
       learn_cfg = RESET_LEARN_CFG;
@@ -443,6 +447,7 @@ package bs_ref_model_pkg;
         ADDR_STAT_CLEAR: begin
           foreach (stat[n]) stat[n] = 0;
           defect_lookups = 0;
+          defect_lookups_needed = 0;
           defect_prefetches = 0;
           learner_lookups = 0;
         end
@@ -711,13 +716,19 @@ package bs_ref_model_pkg;
       return entry_address(defect_base(), defect_size[4:0], key);
     endfunction
 
-    // Entries move beat by beat, because Verilator fails on whole-array copies out of the table.
+    // The table is held as single beats, because Verilator fails on an associative array of
+    // unpacked entries.
     function void image_entry(dram_addr_t addr, output entry_beats_t beats);
-      foreach (beats[b]) beats[b] = dram_image.exists(addr) ? dram_image[addr][b] : '0;
+      dram_addr_t word;
+      foreach (beats[b]) begin
+        word = addr + dram_addr_t'(16 * b);
+        beats[b] = '0;
+        if (dram_words.exists(word)) beats[b] = dram_words[word];
+      end
     endfunction
 
     function void image_store(dram_addr_t addr, entry_beats_t beats);
-      foreach (beats[b]) dram_image[addr][b] = beats[b];
+      foreach (beats[b]) dram_words[addr+dram_addr_t'(16*b)] = beats[b];
     endfunction
 
     // Entries the test writes into DRAM before the cache can hold them.
@@ -765,6 +776,8 @@ package bs_ref_model_pkg;
       if (!job.lookup_sent)
         error($sformatf("%s reached the mask step without a lookup", job.describe()));
       job.defect_bad = job.mask_result == RESULT_BAD;
+      if (!job.result_needed) defect_lookups_needed++;
+      job.result_needed = 1'b1;
     endfunction
 
     // A result that arrives after the job has ended may or may not reach its completion.
@@ -792,11 +805,12 @@ package bs_ref_model_pkg;
       end
     endfunction
 
-    // Hits and misses depend on cache timing. Their sum lies between the lookups and the
-    // lookups with every prefetch.
+    // Hits and misses depend on cache timing. The cache drops the lookup of a job that has left
+    // its slot, maybe before it is counted, so only lookups whose job waited for the result are
+    // sure to count.
     function string check_defect_counts(longint unsigned hits, longint unsigned misses);
-      longint unsigned low = defect_lookups + learner_lookups;
-      longint unsigned high = low + defect_prefetches;
+      longint unsigned low = defect_lookups_needed + learner_lookups;
+      longint unsigned high = defect_lookups + learner_lookups + defect_prefetches;
       if (hits + misses < low || hits + misses > high)
         return $sformatf(
             "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
