@@ -310,7 +310,9 @@ package bs_ref_model_pkg;
     logic [31:0]    defect_base_lo;
     logic [31:0]    defect_base_hi;
     logic [31:0]    defect_size;
-    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    // Entries that differ from zero, a beat at a time, because Verilator 5.052 cannot read an
+    // unpacked array out of an associative array.
+    entry_beat_t    dram_image[dram_addr_t][int];
     bit             dram_read_error[dram_addr_t];
     bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
@@ -712,13 +714,12 @@ package bs_ref_model_pkg;
     endfunction
 
     function void image_entry(dram_addr_t addr, output entry_beats_t beats);
-      if (dram_image.exists(addr)) beats = dram_image[addr];
-      else foreach (beats[b]) beats[b] = '0;
+      foreach (beats[b]) beats[b] = dram_image.exists(addr) ? dram_image[addr][b] : '0;
     endfunction
 
     // Entries the test writes into DRAM before the cache can hold them.
     function void preload_entry(dram_addr_t addr, entry_beats_t beats);
-      dram_image[addr] = beats;
+      foreach (beats[b]) dram_image[addr][b] = beats[b];
     endfunction
 
     function void set_read_error(dram_addr_t addr);
@@ -727,7 +728,7 @@ package bs_ref_model_pkg;
 
     // A learner write-back as the DRAM port completed it. An error response leaves DRAM as it was.
     function void apply_learner_commit(dram_addr_t addr, entry_beats_t beats, bit okay);
-      if (okay) dram_image[addr] = beats;
+      if (okay) foreach (beats[b]) dram_image[addr][b] = beats[b];
       else defect_error = 1'b1;
     endfunction
 
@@ -923,11 +924,12 @@ package bs_ref_model_pkg;
     function entry_beats_t entry_as_learned(dram_addr_t address);
       entry_beats_t beats;
       for (int i = learn_writes.size() - 1; i >= 0; i--) begin
-        if (learn_writes[i].address == address && !learn_writes[i].error)
-          return learn_writes[i].beats;
+        if (learn_writes[i].address == address && !learn_writes[i].error) begin
+          foreach (beats[b]) beats[b] = learn_writes[i].beats[b];
+          return beats;
+        end
       end
-      if (dram_image.exists(address)) return dram_image[address];
-      foreach (beats[b]) beats[b] = '0;
+      image_entry(address, beats);
       return beats;
     endfunction
 
