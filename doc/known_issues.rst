@@ -13,6 +13,7 @@ Failing tests
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
 - ``learn_unit_high_columns`` (xfail) runs 60 jobs on one codeword from next scan column 100, with 16 stuck cells in block columns 128 to 143 and about 600 random errors a job. The cells of the lower columns are learned and promoted, but those of the last two or three columns (from 141 or 142 up, by simulator, since their random streams differ) never enter the entry. Every job finds more than 64 evidence positions, so the entry is full and new slots compete only on position. Once the scan window reaches these columns it also wraps to columns 0 and up, whose lower positions win every tie. The learner matches the reference model here, so the fault lies in the selection rule. Ranking new slots by scan order from c0 instead of by position would remove it, and needs a change of the specification.
+- ``defect_stale_lookup``, ``defect_generation_wrap`` and ``defect_result_at_end`` (xfail): the scheduler now keeps a slot's live bit low between two jobs and sends the next job's lookup without waiting for a stale result, as the specification has settled. The cache does not yet drop the lookups of a slot whose live bit is low, so it still reports their results. The scheduler's checker flags such a result, and the cache's checker flags the second lookup of the slot. After 64 requests of the slot a stale result can then carry the new job's generation and apply the old job's mask.
 
 Features not yet built
 ----------------------
@@ -32,6 +33,7 @@ Verification weaknesses
 - The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends) are reached by choice of latencies, not forced at the cycle, and the tests cannot see whether the exact cycle was hit.
 - The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
+- The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
 
 - The status beat is sent before the learner runs, so the model expects its learned flag clear and checks the flag only in the completion entry. The specification does not say which it is.
 - The learner model has been checked only against the expectations that the directed tests derive from their stimulus, because the RTL has not yet written an entry.
@@ -49,3 +51,4 @@ Design weaknesses
 - A slot sends its defect lookup only after the result of the slot's previous lookup, even a stale one. A job that takes a slot just left by a job whose fill is still in flight therefore waits for that fill before its own lookup goes out.
 - The ready queue and the completion order take one slot a cycle. A mask step that becomes ready in the cycle a read ends, or a learner run that ends in the cycle a packet ends, enters a cycle later.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
+- The defect-map cache writes an entry back at about one beat every four cycles, because each beat is read from the line RAM only when the previous one has left. The expander also reads all 17 beats of an absent entry before it reports MASK_NONE.
