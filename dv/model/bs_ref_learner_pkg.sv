@@ -114,14 +114,20 @@ package bs_ref_learner_pkg;
     end
   endfunction
 
-  // Survivor order when the list overflows: promoted, higher count, lower age, lower position.
-  function automatic bit learn_keeps_before(defect_slot_t a, defect_slot_t b, int unsigned promote);
+  function automatic int unsigned learn_scan_rank(int unsigned position, int unsigned start);
+    return (position + CODE_BITS - Z * start) % CODE_BITS;
+  endfunction
+
+  // Survivor order when the list overflows: promoted, higher count, lower age, then earlier in
+  // this job's scan order from column c0.
+  function automatic bit learn_keeps_before(defect_slot_t a, defect_slot_t b, int unsigned promote,
+                                            int unsigned start);
     bit promoted_a = a.hits >= promote;
     bit promoted_b = b.hits >= promote;
     if (promoted_a != promoted_b) return promoted_a;
     if (a.hits != b.hits) return a.hits > b.hits;
     if (a.age != b.age) return a.age < b.age;
-    return a.position < b.position;
+    return learn_scan_rank(a.position, start) < learn_scan_rank(b.position, start);
   endfunction
 
   // LEARNER
@@ -204,7 +210,7 @@ package bs_ref_learner_pkg;
         int k = i - 1;
         slot = pool[i];
         while (k >= 0 && learn_keeps_before(
-            slot, pool[k], cfg.promote
+            slot, pool[k], cfg.promote, start
         )) begin
           pool[k+1] = pool[k];
           k--;
