@@ -941,8 +941,10 @@ package bs_ref_model_pkg;
     function entry_beats_t entry_as_learned(dram_addr_t address);
       entry_beats_t beats;
       for (int i = learn_writes.size() - 1; i >= 0; i--) begin
-        if (learn_writes[i].address == address && !learn_writes[i].error)
-          return learn_writes[i].beats;
+        if (learn_writes[i].address == address && !learn_writes[i].error) begin
+          foreach (beats[b]) beats[b] = learn_writes[i].beats[b];
+          return beats;
+        end
       end
       image_entry(address, beats);
       return beats;
