@@ -12,7 +12,6 @@ Failing tests
 -------------
 
 - ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
-- ``defect_stale_lookup``, ``defect_generation_wrap`` and ``defect_result_at_end`` (xfail): the scheduler now keeps a slot's live bit low between two jobs and sends the next job's lookup without waiting for a stale result, as the specification has settled. The cache does not yet drop the lookups of a slot whose live bit is low, so it still reports their results. The scheduler's checker flags such a result, and the cache's checker flags the second lookup of the slot. After 64 requests of the slot a stale result can then carry the new job's generation and apply the old job's mask.
 
 Features not yet built
 ----------------------
