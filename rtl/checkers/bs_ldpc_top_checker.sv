@@ -60,7 +60,7 @@ module bs_ldpc_top_checker
 
   masked_lane_enters_zero :
   assert property (s3_valid && s3_first_touch && mask_used |-> (mask & nonzero) == '0)
-  else $error("masked lanes %0d enter the decoder nonzero", $countones(mask & nonzero));
+  else $error("masked lanes %0d enter the decoder nonzero", $countones($sampled(mask & nonzero)));
 
   // CLEAN DECODE PER SLOT
   // A slot is clean when its last decode succeeded and the CRC check of that decode passed.
