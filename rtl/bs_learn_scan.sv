@@ -11,6 +11,7 @@ module bs_learn_scan
     input  logic [SLOT_COUNT_W-1:0]                    old_count,
     input  logic [ENTRY_SLOTS-1:0][POSITION_W-1:0]     old_position,
     input  logic [7:0]                                 reliable_index,  // by {H, S1, S2}
+    input  read_mode_e                                 read_mode,       // of the latest read
     input  logic                                       halt,            // new list full
     output logic                                       busy,
     bs_slot_if.client                                  slot,
@@ -131,8 +132,19 @@ module bs_learn_scan
   assign probe_valid = probe3_valid_q;
   assign probe_index = probe3_index_q;
   assign probe_h = probe3_h_q;
+
+  // SOFT PLANES IN USE
+  // A soft plane that the latest read did not write holds an older read or nothing at all, so it
+  // is forced low before the table index. The table does not depend on it, but an unwritten plane
+  // reads unknown in simulation and would spread into the scan's control.
+  logic use_s1;
+  logic use_s2;
+
+  assign use_s1 = read_mode != READ_HARD;
+  assign use_s2 = read_mode == READ_SOFT3;
+
   assign probe_evidence = !probe3_d_q && (probe3_h_q != probe3_x_q) &&
-      reliable_index[{probe3_h_q, probe3_s1_q, probe3_s2_q}];
+      reliable_index[{probe3_h_q, probe3_s1_q && use_s1, probe3_s2_q && use_s2}];
 
   // COLUMN EVIDENCE
   column_word_t arriving;
@@ -143,8 +155,11 @@ module bs_learn_scan
     for (int lane = 0; lane < Z; lane++) begin
       arriving.evidence[lane] = !slot.rdata[PLANE_D][lane] &&
           (slot.rdata[PLANE_H][lane] != slot.rdata[PLANE_X][lane]) &&
-          reliable_index[{slot.rdata[PLANE_H][lane], slot.rdata[PLANE_S1][lane],
-                          slot.rdata[PLANE_S2][lane]}];
+          reliable_index[{
+            slot.rdata[PLANE_H][lane],
+            slot.rdata[PLANE_S1][lane] && use_s1,
+            slot.rdata[PLANE_S2][lane] && use_s2
+          }];
     end
   end
 

@@ -39,6 +39,7 @@ module bs_stuck_learner
   logic              [SLOT_W-1:0]       slot_id_q;
   key_t                                 key_q;
   logic              [7:0]              reliable_index_q;
+  read_mode_e                           read_mode_q;
   logic              [3:0]              promote_threshold_q;
   logic              [3:0]              age_limit_q;
   logic                                 present_q;
@@ -116,6 +117,7 @@ module bs_stuck_learner
       slot_id_q           <= job.start_slot;
       key_q               <= job.start_key;
       reliable_index_q    <= reliable_index;
+      read_mode_q         <= job.start_mode;
       promote_threshold_q <= cfg.promote_threshold;
       age_limit_q         <= cfg.age_limit;
     end
@@ -289,6 +291,7 @@ module bs_stuck_learner
       .old_count     (old_count_q),
       .old_position  (old_position),
       .reliable_index(reliable_index_q),
+      .read_mode     (read_mode_q),
       .halt          (new_full),
       .busy          (scan_busy),
       .slot          (slot),
