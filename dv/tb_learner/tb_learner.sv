@@ -63,6 +63,7 @@ module tb_learner;
   logic read_pending;
   logic [SLOT_W-1:0] read_slot;
   logic [COL_W-1:0] read_column;
+  read_mode_e job_mode;
 
   always @(posedge clk) begin
     read_pending <= slot_if.en && !slot_if.we;
@@ -72,6 +73,9 @@ module tb_learner;
       for (int plane = 0; plane < NUM_PLANES; plane++) begin
         slot_if.rdata[plane] <= planes[read_slot][plane][read_column];
       end
+      // soft planes the latest read did not write
+      if (job_mode != READ_SOFT3) slot_if.rdata[PLANE_S2] <= 'x;
+      if (job_mode == READ_HARD) slot_if.rdata[PLANE_S1] <= 'x;
     end
   end
 
@@ -443,7 +447,6 @@ module tb_learner;
   // Every test hands its jobs to one process, so that run_job has a single caller.
   bit job_request;
   int job_slot;
-  read_mode_e job_mode;
   page_type_e job_page_type;
   bit job_learned;
 
