@@ -197,7 +197,7 @@ Top-level tests
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
-Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups and the lookups with every prefetch, because hits depend on cache timing.
+Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch, because hits depend on cache timing and the cache drops the lookups of jobs that have left their slot.
 
 Defect-map cache tests
 ----------------------
