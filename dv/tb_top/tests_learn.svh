@@ -36,10 +36,21 @@ localparam logic [31:0] LEARN_LIMITS = 32'h1414_1401;  // a hard decode fails at
 
 int unsigned learn_serial_base = 0;
 
+// With +LEARN_SOFT3 the learning jobs fail their 2-bit decode too, so their latest read is 3-bit.
+function automatic bit learn_soft3();
+  return $test$plusargs("LEARN_SOFT3");
+endfunction
+
+function automatic logic [31:0] learn_limits(bit mask_phase = 1'b0);
+  logic [31:0] limits = mask_phase ? 32'h1401_1401 : LEARN_LIMITS;
+  if (learn_soft3()) limits[13:8] = 6'd1;
+  return limits;
+endfunction
+
 task automatic learn_setup(input bit popping = 1'b1);
   flow_setup(popping);
   flash.channel = CHANNEL_SIMPLE;
-  reg_write_ok(ADDR_ITER_LIMITS, LEARN_LIMITS);
+  reg_write_ok(ADDR_ITER_LIMITS, learn_limits());
   learn_serial_base = model.jobs.size();
 endtask
 
@@ -89,6 +100,7 @@ task automatic learn_submit(input logic [29:0] key, input step_e first_step, inp
                             input bit learn, output int index,
                             input page_type_e page_type = PAGE_LOWER);
   logic err;
+  if (learn_soft3() && last_step == STEP_SOFT2) last_step = STEP_SOFT3;
   while (model.queued.size() >= JOB_QUEUE_DEPTH - 1) @(posedge clk);
   index = model.jobs.size();
   submit_job(flow_new_tag(), key, page_type, first_step, last_step, learn, err);
@@ -235,13 +247,13 @@ task automatic test_learn_promote();
     end
 
     // the next read of the page fails unmasked and decodes masked
-    reg_write_ok(ADDR_ITER_LIMITS, 32'h1401_1401);
+    reg_write_ok(ADDR_ITER_LIMITS, learn_limits(1'b1));
     learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, index);
     learn_wait_idle();
     if (model.jobs[index].cpl.step != STEP_MASK || !model.jobs[index].cpl.flags.mask_applied ||
         model.jobs[index].status != STATUS_OK)
       tb_error($sformatf("masked job ends 0x%08h", model.jobs[index].cpl));
-    reg_write_ok(ADDR_ITER_LIMITS, LEARN_LIMITS);
+    reg_write_ok(ADDR_ITER_LIMITS, learn_limits());
   end
   flow_finish();
 endtask
@@ -405,14 +417,18 @@ endtask
 // columns are taken only once the scan column has come round, and then promoted.
 task automatic test_learn_parity_columns();
   logic [29:0]  key;
+  logic [29:0]  first_key;
+  logic [29:0]  second_key;
   int unsigned  parity[$];
   int unsigned  transient[$];
   int           index;
   defect_entry_t entry;
   learn_setup();
   learn_set_cfg(4, 3, 2);
-  key = flow_new_key();
+  first_key = flow_new_key();
+  second_key = flow_new_key();
   for (int n = 0; n < 5; n++) begin
+    key = (n == 0) ? first_key : second_key;
     learn_drop_stuck(key);
     learn_page(key, 13, 90, 0, transient, 0, INFO_COLS - 1);
     foreach (parity[i]) flash.add_stuck(key, parity[i], !learn_data_bit(key, parity[i]));
@@ -435,8 +451,10 @@ task automatic test_learn_parity_columns();
         learn_expect_slot(entry, parity[i], !learn_data_bit(key, parity[i]), n, 0, "parity cell");
     end
 
-    // jump the scan column to the parity columns, as many jobs would
+    // The second codeword starts where many jobs would have left the scan column. Its entry
+    // is placed before its first lookup, because the cache never rereads a line it holds.
     if (n == 0) begin
+      entry.key = second_key;
       entry.next_column = INFO_COLS - 2;
       learn_preload(entry);
     end
@@ -587,7 +605,7 @@ task automatic test_learn_two_jobs();
   defect_entry_t entry;
   learn_setup();
   learn_set_cfg(4, 3, 8);
-  reg_write_ok(ADDR_ITER_LIMITS, 32'h1401_1401);
+  reg_write_ok(ADDR_ITER_LIMITS, learn_limits(1'b1));
   key = flow_new_key();
   learn_page(key, 23, 6, 0, position);
   foreach (position[i]) stuck.push_back(!learn_data_bit(key, position[i]));
@@ -702,6 +720,40 @@ task automatic test_learn_promote_then_mask();
   flow_finish();
 endtask
 
+// Learning jobs whose latest read is 3-bit, on a noisy page, with the reliability threshold
+// at the strongest table entry and above it.
+task automatic test_learn_soft3_reads();
+  logic [29:0] key;
+  int unsigned position[$];
+  int          index;
+  int unsigned writes;
+  learn_setup();
+  reg_write_ok(ADDR_ITER_LIMITS, 32'h1414_0101);
+  key = flow_new_key();
+  learn_page(key, 37, 6, 3, position);
+  flash.set_page(key, 37 % pool_size, 2000, 30000);
+  for (int n = 1; n <= 4; n++) begin
+    learn_set_cfg((n == 4) ? 8 : 7, 3, 8);
+    writes = dram.write_log.size();
+    learn_submit(key, STEP_HARD, STEP_SOFT3, 1'b1, index);
+    learn_wait_idle();
+    if (model.jobs[index].reads != 3 || model.jobs[index].record.mode != READ_SOFT3)
+      tb_error($sformatf("%s made %0d reads", model.jobs[index].describe(), model.jobs[index].reads
+               ));
+    learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
+    if (n < 4) begin
+      for (int i = 0; i < 6; i++)
+      learn_expect_slot(learn_image(key), position[i], !learn_data_bit(key, position[i]), n, 0,
+                        "stuck cell");
+    end else if (model.jobs[index].learn_result.evidence_count != 0) begin
+      tb_error("evidence found above the strongest table entry");
+    end
+    if (dram.write_log.size() != writes + 1) tb_error("the learning job wrote no entry");
+  end
+  learn_expect_dram(key);
+  flow_finish();
+endtask
+
 // MASK-ASSISTED FER
 localparam int unsigned MASK_FER_SEED = 32'h7A5C_0000;  // noise of frame n is seeded MASK_FER_SEED + n
 localparam int unsigned MASK_FER_STUCK = 32;
@@ -804,6 +856,7 @@ endtask
 `BS_TEST("learn_two_jobs", test_learn_two_jobs)
 `BS_TEST("learn_reset", test_learn_reset)
 `BS_TEST("learn_promote_then_mask", test_learn_promote_then_mask)
+`BS_TEST("learn_soft3_reads", test_learn_soft3_reads)
 `BS_TEST("mask_fer", test_mask_fer)
 
 final begin
