@@ -11,7 +11,7 @@ Missed targets
 Failing tests
 -------------
 
-- ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. No learner write-back has been compared with the model yet. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
+- ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. Only learning jobs whose latest read is 2-bit hang: the ``_soft3`` variants of the same tests and ``learn_soft3_reads`` pass, with every write-back equal to the model's entry. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
 - ``defect_stale_lookup``, ``defect_generation_wrap`` and ``defect_result_at_end`` (xfail): the scheduler now keeps a slot's live bit low between two jobs and sends the next job's lookup without waiting for a stale result, as the specification has settled. The cache does not yet drop the lookups of a slot whose live bit is low, so it still reports their results. The scheduler's checker flags such a result, and the cache's checker flags the second lookup of the slot. After 64 requests of the slot a stale result can then carry the new job's generation and apply the old job's mask.
 
 Features not yet built
@@ -35,7 +35,7 @@ Verification weaknesses
 - The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
 
 - The status beat is sent before the learner runs, so the model expects its learned flag clear and checks the flag only in the completion entry. The specification does not say which it is.
-- The learner model has been checked only against the expectations that the directed tests derive from their stimulus, because the RTL has not yet written an entry.
+- The learner model agrees with the RTL only on jobs whose latest read is 3-bit. After a 2-bit read the RTL hangs, so the evidence rule of 2-bit tables has been checked only against the expectations that the directed tests derive from their stimulus.
 - In ``learn_two_jobs`` the learner's commits keep the promoted set, so the mask of an overlapping expansion is the same whether it sees the old entry or the new one. An expander that mixed old and new slots with the same promoted positions would pass.
 - ``learn_set_race`` reaches a same-set fill close to a learner write-back by timing, and only reports how often it did. It cannot tell whether a prefetch met the learner's pinned line at the very cycle of the lookup.
 - The learner's reference model was written by the learner's designer, from the specification but not independently of the RTL, so a rule misread in both would pass. Its reading of "dropped when its age reaches ``AGE_LIMIT``" is an age at or above the limit after the increment, which also drops slots loaded with an age above a lowered limit.

@@ -164,6 +164,10 @@ Top-level tests
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
      - the learner promotes 48 stuck cells of a page over three jobs, after which reads of the worn page fail their 3-bit decode and decode with the mask
+   * - ``learn_soft3_reads``
+     - learning jobs on a noisy page whose latest read is 3-bit, with ``RELIABILITY`` at the strongest table entry and above it
+   * - ``learn_*_soft3``
+     - the learner tests but ``learn_two_jobs`` and ``learn_miscorrection`` again, with the 2-bit limit at one iteration so that the latest read of every learning job is 3-bit
    * - ``defect_hit``, ``defect_miss``
      - a second job on one codeword hits (exactly one read, three hits), and misses of every lookup outcome: present, absent, another key's entry, no promoted slot
    * - ``defect_wait_fill``
