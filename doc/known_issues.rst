@@ -11,6 +11,7 @@ Missed targets
 Failing tests
 -------------
 
+No test of the list is marked as a known failure.
 
 Features not yet built
 ----------------------
