@@ -73,7 +73,7 @@ Learner tests
    * - ``learn_unit_ageing``
      - ageing without evidence, drops at the age limit, promoted slots left alone, age 15 and the scan column wrap from 143
    * - ``learn_unit_capacity``
-     - a full entry with more evidence than room, the survivors and the overflow count, its saturation, promotion thresholds of 0 and 1
+     - a full entry with more evidence than room, the survivors and the overflow count, its saturation, promotion thresholds of 0 and 1, equal ranks on both sides of the scan wrap
    * - ``learn_unit_high_columns``
      - stuck cells in block columns 128 to 143 at a high error rate over 60 jobs with a rotating scan column (DR5)
    * - ``learn_unit_absent``
@@ -83,7 +83,7 @@ Learner tests
    * - ``learn_unit_write_error``
      - an error response, then an OKAY one, with the learned flag and both statistics
    * - ``learn_unit_reliability``
-     - hard, 2-bit and 3-bit latest reads with every reliability threshold and random tables
+     - hard, 2-bit and 3-bit latest reads with every reliability threshold and random tables, the soft planes a read did not write returned unknown
    * - ``learn_unit_reset``
      - reset at six points of a job before its commit, then jobs that must match the model
    * - ``learn_unit_random``, ``learn_unit_random_init``
