@@ -1,5 +1,4 @@
-// Slot table of the engine: job take, sense and defect requests, escalation, decoder, drain and
-// learner dispatch.
+// Slot table of the engine: job take, requests, escalation and dispatch to the shared units.
 module bs_job_scheduler (
     input  logic                         clk,
     input  logic                         rst_n,
@@ -70,6 +69,15 @@ module bs_job_scheduler (
     return enable && op == DRAIN_SEND_DATA && reads >= LEARN_MIN_READS;
   endfunction
 
+  function automatic logic flags_fixed(slot_state_e state, drain_op_e op);
+    case (state)
+      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_LEARNED, SLOT_COMPLETE, SLOT_FREE:
+      return 1'b1;
+      SLOT_DRAINING: return op != DRAIN_CRC_CHECK;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   function automatic logic [SLOT_W-1:0] lowest(logic [NUM_SLOTS-1:0] slots);
     logic [SLOT_W-1:0] index;
     index = '0;
@@ -85,7 +93,8 @@ module bs_job_scheduler (
   slot_t slot_next [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] slot_free;
   logic [NUM_SLOTS-1:0] slot_sense_wait;
-  logic [NUM_SLOTS-1:0] slot_defect_due;
+  logic [NUM_SLOTS-1:0] slot_lookup_due;
+  logic [NUM_SLOTS-1:0] slot_prefetch_due;
   logic [NUM_SLOTS-1:0] slot_learning;
   cpl_t slot_cpl [NUM_SLOTS];  // completion entry as it stands
 
@@ -164,7 +173,8 @@ module bs_job_scheduler (
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_slot_view
     assign slot_free[slot] = (slot_q[slot].state == SLOT_FREE);
     assign slot_sense_wait[slot] = (slot_q[slot].state == SLOT_SENSE_WAIT);
-    assign slot_defect_due[slot] = slot_q[slot].defect_due;
+    assign slot_lookup_due[slot] = slot_q[slot].defect_due && !slot_q[slot].defect_prefetch;
+    assign slot_prefetch_due[slot] = slot_q[slot].defect_due && slot_q[slot].defect_prefetch;
     assign slot_learning[slot] = (slot_q[slot].state == SLOT_LEARNING);
     assign defect.slot_live[slot] = slot_q[slot].live;
     assign defect.slot_gen[slot] = slot_q[slot].gen;
@@ -297,12 +307,14 @@ module bs_job_scheduler (
   assign rx.arm_first = req_first_q;
 
   // DEFECT LOOKUP
-  // Prefetches and lookups wait per slot and go out through one register, lowest slot first, so
-  // a busy cache never holds up sense requests. A request whose job has left stays on the port
-  // until accepted, and its result is ignored because the slot is no longer live.
+  // Prefetches and lookups wait per slot and go out through one register, lookups first and then
+  // lowest slot first, so a busy cache never holds up sense requests. A request whose job has
+  // left stays on the port until accepted, and the cache drops it because the slot is not live.
   assign defect_accept = defect.lookup_valid && defect.lookup_ready;
-  assign defect_load = (!defect_valid_q || defect_accept) && (slot_defect_due != '0);
-  assign defect_load_slot = lowest(slot_defect_due);
+  assign defect_load = (!defect_valid_q || defect_accept) &&
+      ((slot_lookup_due | slot_prefetch_due) != '0);
+  assign defect_load_slot = (slot_lookup_due != '0) ? lowest(slot_lookup_due) :
+      lowest(slot_prefetch_due);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -430,6 +442,9 @@ module bs_job_scheduler (
       // DEFECT REQUEST AND RESULT
       if (defect_load && (defect_load_slot == SLOT_W'(slot))) begin
         slot_next[slot].defect_due = 1'b0;
+        if (!defect_load_prefetch) begin
+          slot_next[slot].live = 1'b1;
+        end
       end
       if (defect.result_valid && (defect.result_tid.slot == SLOT_W'(slot)) && slot_q[slot].live &&
           (defect.result_tid.gen == slot_q[slot].gen)) begin
@@ -437,8 +452,17 @@ module bs_job_scheduler (
         slot_next[slot].mask_known = 1'b1;
         slot_next[slot].mask_built = (defect.result_outcome == MASK_BUILT);
         if (defect.result_outcome == MASK_BAD) begin
-          slot_next[slot].defect_bad = 1'b1;
+          slot_next[slot].defect_bad_seen = 1'b1;
         end
+      end
+
+      // A late MASK_BAD reaches the completion only while no packet command of the slot is
+      // offered or sent, so the status beat and the completion entry agree and the command
+      // holds still.
+      if (slot_next[slot].defect_bad_seen && !flags_fixed(
+              slot_q[slot].state, slot_q[slot].drain_op
+          )) begin
+        slot_next[slot].defect_bad = 1'b1;
       end
 
       case (slot_q[slot].state)
@@ -460,6 +484,7 @@ module bs_job_scheduler (
             slot_next[slot].mask_built = 1'b0;
             slot_next[slot].use_mask = 1'b0;
             slot_next[slot].defect_bad = 1'b0;
+            slot_next[slot].defect_bad_seen = 1'b0;
             slot_next[slot].learned = 1'b0;
           end
         end
@@ -473,7 +498,6 @@ module bs_job_scheduler (
             if (lookup_read(slot_q[slot].step, slot_q[slot].job.last_step)) begin
               slot_next[slot].defect_due = 1'b1;
               slot_next[slot].defect_prefetch = 1'b0;
-              slot_next[slot].live = 1'b1;
             end
           end
         end

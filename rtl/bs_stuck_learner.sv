@@ -14,7 +14,7 @@ module bs_stuck_learner
   import bs_defect_pkg::*;
 
   localparam int unsigned CANDIDATES = 2 * ENTRY_SLOTS;
-  localparam int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + POSITION_W;
+  localparam int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W;
   localparam int unsigned TOTAL_W = SLOT_COUNT_W + 1;
   localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(ENTRY_BEATS - 1);
   localparam logic [OVERFLOW_W-1:0] OVERFLOW_MAX = '1;
@@ -39,6 +39,7 @@ module bs_stuck_learner
   logic              [SLOT_W-1:0]       slot_id_q;
   key_t                                 key_q;
   logic              [7:0]              reliable_index_q;
+  read_mode_e                           read_mode_q;
   logic              [3:0]              promote_threshold_q;
   logic              [3:0]              age_limit_q;
   logic                                 present_q;
@@ -64,6 +65,7 @@ module bs_stuck_learner
   logic                                 merge_busy;
   logic                                 commit_beat;
   logic                                 crc_last;
+  logic              [SLOT_COUNT_W:0]   total;  // surviving old slots and new slots
   logic              [15:0]             crc;
 
   logic [ENTRY_SLOTS-1:0][POSITION_W-1:0] old_position;
@@ -115,6 +117,7 @@ module bs_stuck_learner
       slot_id_q           <= job.start_slot;
       key_q               <= job.start_key;
       reliable_index_q    <= reliable_index;
+      read_mode_q         <= job.start_mode;
       promote_threshold_q <= cfg.promote_threshold;
       age_limit_q         <= cfg.age_limit;
     end
@@ -137,6 +140,27 @@ module bs_stuck_learner
       old_count_q    <= captured_header.count;
       old_overflow_q <= captured_header.overflow;
       first_column_q <= captured_header.next_column;
+    end
+  end
+
+  // Entry beats are written into the lists a cycle after they arrive, so the port's input delay
+  // does not meet the write select of the old list.
+  logic                    capture_q;
+  logic [BEAT_INDEX_W-1:0] capture_beat_q;
+  logic [AXI_DATA_W-1:0]   capture_data_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      capture_q <= 1'b0;
+    end else begin
+      capture_q <= capture;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (capture) begin
+      capture_beat_q <= entry.beat_index;
+      capture_data_q <= entry.beat_data;
     end
   end
 
@@ -200,9 +224,12 @@ module bs_stuck_learner
           if (!scan_start_q && !scan_busy) begin
             if (!present_q && new_count == '0) begin
               state_q <= ST_ABANDON;
-            end else begin
+            end else if (32'(total) > ENTRY_SLOTS) begin
               state_q        <= ST_SELECT;
               select_start_q <= 1'b1;
+            end else begin
+              state_q       <= ST_MERGE;
+              merge_start_q <= 1'b1;
             end
           end
         end
@@ -264,6 +291,7 @@ module bs_stuck_learner
       .old_count     (old_count_q),
       .old_position  (old_position),
       .reliable_index(reliable_index_q),
+      .read_mode     (read_mode_q),
       .halt          (new_full),
       .busy          (scan_busy),
       .slot          (slot),
@@ -281,6 +309,7 @@ module bs_stuck_learner
   logic         [CANDIDATES-1:0]                 candidate_valid;
   logic         [CANDIDATES-1:0][SORT_KEY_W-1:0] candidate_key;
   logic         [CANDIDATES-1:0]                 keep;
+  logic         [CANDIDATES-1:0]                 merge_keep;
   defect_slot_t [ENTRY_SLOTS-1:0]                merged_slot;
   logic         [SLOT_COUNT_W-1:0]               merged_count;
 
@@ -291,11 +320,12 @@ module bs_stuck_learner
       .rst_n            (rst_n),
       .promote_threshold(promote_threshold_q),
       .age_limit        (age_limit_q),
-      .capture_valid    (capture),
-      .capture_beat     (entry.beat_index),
-      .capture_data     (entry.beat_data),
+      .capture_valid    (capture_q),
+      .capture_beat     (capture_beat_q),
+      .capture_data     (capture_data_q),
       .init             (scan_start_q),
       .init_count       (old_count_q),
+      .first_column     (first_column_q),
       .probe_valid      (probe_valid),
       .probe_index      (probe_index),
       .probe_h          (probe_h),
@@ -310,7 +340,7 @@ module bs_stuck_learner
       .alive_count      (alive_count),
       .candidate_valid  (candidate_valid),
       .candidate_key    (candidate_key),
-      .keep             (keep),
+      .keep             (merge_keep),
       .merge_start      (merge_start_q),
       .merge_busy       (merge_busy),
       .merged_slot      (merged_slot),
@@ -330,9 +360,11 @@ module bs_stuck_learner
       .keep           (keep)
   );
 
+  // The search runs only when the entry overflows, and every candidate is kept otherwise.
+  assign merge_keep = (32'(total) > ENTRY_SLOTS) ? keep : candidate_valid;
+
   // HEADER
-  logic [TOTAL_W-1:0]    total;
-  logic [OVERFLOW_W:0]   overflow_sum;
+  logic [OVERFLOW_W:0] overflow_sum;
 
   assign total = TOTAL_W'(alive_count) + TOTAL_W'(new_count);
   assign overflow_sum = (OVERFLOW_W + 1)'(old_overflow_q) +
@@ -352,13 +384,18 @@ module bs_stuck_learner
   end
 
   // BEATS
-  logic [AXI_DATA_W-1:0] beat_data;
+  localparam int unsigned SLOT_BEAT_W = $clog2(ENTRY_BEATS - 1);
+
+  logic       [AXI_DATA_W-1:0]        beat_data;
+  slot_beat_t [ENTRY_BEATS-2:0]        merged_beats;
+
+  assign merged_beats = merged_slot;
 
   always_comb begin
     if (beat_q == '0) begin
       beat_data = header_q;
     end else begin
-      beat_data = merged_slot[SLOTS_PER_BEAT*(32'(beat_q)-1)+:SLOTS_PER_BEAT];
+      beat_data = merged_beats[SLOT_BEAT_W'(beat_q-1'b1)];
     end
   end
 

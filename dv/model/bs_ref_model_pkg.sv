@@ -189,6 +189,7 @@ package bs_ref_model_pkg;
     bit               masked_decode;  // the last decode used the mask
     bit               defect_bad;
     bit               defect_bad_either;  // the job ended before it needed the lookup result
+    bit               result_needed;
 
     // EXPECTED RESULT
     status_e          status;
@@ -214,6 +215,7 @@ package bs_ref_model_pkg;
       masked_decode = 1'b0;
       defect_bad = 1'b0;
       defect_bad_either = 1'b0;
+      result_needed = 1'b0;
     endfunction
 
     function bit needs_entry();
@@ -303,6 +305,7 @@ package bs_ref_model_pkg;
     bit             sense_error;  // IRQ_STATUS.SENSE_ERROR
     bit             defect_error;  // IRQ_STATUS.DEFECT_ERROR
     longint unsigned defect_lookups;  // scheduler lookups, exact
+    longint unsigned defect_lookups_needed;  // lookups whose job waited for the result
     longint unsigned defect_prefetches;  // prefetches sent, some may be dropped
     longint unsigned learner_lookups;
 
@@ -311,7 +314,7 @@ package bs_ref_model_pkg;
     logic [31:0]    defect_base_lo;
     logic [31:0]    defect_base_hi;
     logic [31:0]    defect_size;
-    entry_beats_t   dram_image[dram_addr_t];  // entries that differ from zero
+    entry_beat_t    dram_words[dram_addr_t];  // beat b of an entry at its address + 16 b
     bit             dram_read_error[dram_addr_t];
     bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
@@ -353,6 +356,7 @@ package bs_ref_model_pkg;
       learn_writes_cut = learn_writes;
       learn_writes.delete();
       defect_lookups = 0;
+      defect_lookups_needed = 0;
       defect_prefetches = 0;
       learner_lookups = 0;
       learn_cfg = RESET_LEARN_CFG;
@@ -444,6 +448,7 @@ package bs_ref_model_pkg;
         ADDR_STAT_CLEAR: begin
           foreach (stat[n]) stat[n] = 0;
           defect_lookups = 0;
+          defect_lookups_needed = 0;
           defect_prefetches = 0;
           learner_lookups = 0;
         end
@@ -713,14 +718,24 @@ package bs_ref_model_pkg;
       return entry_address(defect_base(), defect_size[4:0], key);
     endfunction
 
+    // The table is held as single beats, because Verilator fails on an associative array of
+    // unpacked entries.
     function void image_entry(dram_addr_t addr, output entry_beats_t beats);
-      if (dram_image.exists(addr)) beats = dram_image[addr];
-      else foreach (beats[b]) beats[b] = '0;
+      dram_addr_t word;
+      foreach (beats[b]) begin
+        word = addr + dram_addr_t'(16 * b);
+        beats[b] = '0;
+        if (dram_words.exists(word)) beats[b] = dram_words[word];
+      end
+    endfunction
+
+    function void image_store(dram_addr_t addr, entry_beats_t beats);
+      foreach (beats[b]) dram_words[addr+dram_addr_t'(16*b)] = beats[b];
     endfunction
 
     // Entries the test writes into DRAM before the cache can hold them.
     function void preload_entry(dram_addr_t addr, entry_beats_t beats);
-      dram_image[addr] = beats;
+      image_store(addr, beats);
     endfunction
 
     function void set_read_error(dram_addr_t addr);
@@ -729,7 +744,7 @@ package bs_ref_model_pkg;
 
     // A learner write-back as the DRAM port completed it. An error response leaves DRAM as it was.
     function void apply_learner_commit(dram_addr_t addr, entry_beats_t beats, bit okay);
-      if (okay) dram_image[addr] = beats;
+      if (okay) image_store(addr, beats);
       else defect_error = 1'b1;
     endfunction
 
@@ -745,19 +760,26 @@ package bs_ref_model_pkg;
       job.entry_addr = key_entry_address(job.key);
       defect_lookups++;
       image_entry(job.entry_addr, beats);
-      job.mask_result = mask_result(beats, dram_read_error.exists(job.entry_addr), job.key,
-                                    promote_level());
+      job.mask_result =
+          mask_result(beats, dram_read_error.exists(job.entry_addr), job.key, promote_level());
       promoted_positions(beats, promote_level(), positions);
       m_plane(positions, job.mask);
-      note($sformatf("%s lookup at 0x%010h gives %s with %0d positions", job.describe(),
-                     job.entry_addr, job.mask_result.name(), positions.size()));
+      note($sformatf(
+           "%s lookup at 0x%010h gives %s with %0d positions",
+           job.describe(),
+           job.entry_addr,
+           job.mask_result.name(),
+           positions.size()
+           ));
     endfunction
 
     // The job waits for the result here, so the defect-bad flag is exact.
     function void take_mask_result(bs_ref_job job);
-      if (!job.lookup_sent) error($sformatf("%s reached the mask step without a lookup",
-                                            job.describe()));
+      if (!job.lookup_sent)
+        error($sformatf("%s reached the mask step without a lookup", job.describe()));
       job.defect_bad = job.mask_result == RESULT_BAD;
+      if (!job.result_needed) defect_lookups_needed++;
+      job.result_needed = 1'b1;
     endfunction
 
     // A result that arrives after the job has ended may or may not reach its completion.
@@ -771,8 +793,11 @@ package bs_ref_model_pkg;
     function void observe_dram_read(dram_addr_t addr, int unsigned id);
       stat[STAT_DEFECT_MISSES]++;
       if (!expected_reads.exists(addr))
-        error($sformatf("DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
-                        addr, id));
+        error($sformatf(
+              "DRAM read of 0x%010h (ID %0d) matches the entry of no job since the last table change",
+              addr,
+              id
+              ));
     endfunction
 
     function void observe_fill(dram_addr_t addr, entry_beats_t beats, bit response_error);
@@ -782,15 +807,23 @@ package bs_ref_model_pkg;
       end
     endfunction
 
-    // Hits and misses depend on cache timing. Their sum lies between the lookups and the
-    // lookups with every prefetch.
+    // Hits and misses depend on cache timing. The cache drops the lookup of a job that has left
+    // its slot, maybe before it is counted, so only lookups whose job waited for the result are
+    // sure to count.
     function string check_defect_counts(longint unsigned hits, longint unsigned misses);
-      longint unsigned low = defect_lookups + learner_lookups;
-      longint unsigned high = low + defect_prefetches;
+      longint unsigned low = defect_lookups_needed + learner_lookups;
+      longint unsigned high = defect_lookups + learner_lookups + defect_prefetches;
       if (hits + misses < low || hits + misses > high)
         return $sformatf(
             "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
-            hits, misses, low, high, defect_lookups, learner_lookups, defect_prefetches);
+            hits,
+            misses,
+            low,
+            high,
+            defect_lookups,
+            learner_lookups,
+            defect_prefetches
+        );
       return "";
     endfunction
 
@@ -806,8 +839,9 @@ package bs_ref_model_pkg;
       foreach (jobs[i]) begin
         if (jobs[i].state == JOB_FINAL && jobs[i].tag == packet.tid) begin
           if (job == null) job = jobs[i];
-          if (count > 0 && cpl_matches(jobs[i], packet.data[count-1][31:0]) &&
-              packet.data[count-1][61:32] == jobs[i].key) begin
+          if (count > 0 && cpl_matches(
+                  jobs[i], packet.data[count-1][31:0]
+              ) && packet.data[count-1][61:32] == jobs[i].key) begin
             job = jobs[i];
             break;
           end
@@ -909,11 +943,12 @@ package bs_ref_model_pkg;
     function entry_beats_t entry_as_learned(dram_addr_t address);
       entry_beats_t beats;
       for (int i = learn_writes.size() - 1; i >= 0; i--) begin
-        if (learn_writes[i].address == address && !learn_writes[i].error)
-          return learn_writes[i].beats;
+        if (learn_writes[i].address == address && !learn_writes[i].error) begin
+          foreach (beats[b]) beats[b] = learn_writes[i].beats[b];
+          return beats;
+        end
       end
-      if (dram_image.exists(address)) return dram_image[address];
-      foreach (beats[b]) beats[b] = '0;
+      image_entry(address, beats);
       return beats;
     endfunction
 
@@ -937,18 +972,24 @@ package bs_ref_model_pkg;
       input_job.x = job.x;
       foreach (input_job.d[c]) input_job.d[c] = '0;
       for (int r = 1; r < job.records.size(); r++)
-        foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
+      foreach (input_job.d[c]) input_job.d[c] |= job.records[r-1].h[c] ^ job.records[r].h[c];
 
       old_beats = entry_as_learned(address);
       outcome = lookup(old_beats, dram_read_error.exists(address), job.key);
       result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
       learn_runs++;
       count_learner_lookup();
-      if (outcome == LOOKUP_BAD) job.cpl.flags.defect_bad = 1'b1;
-      note($sformatf("%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
-                     job.describe(), result.write ? "write" : "abandon", result.evidence_count,
-                     result.hits, result.flips, result.dropped_age, result.added,
-                     result.dropped_overflow));
+      note($sformatf(
+           "%s learner: %s, %0d evidence, %0d hits, %0d flips, %0d aged out, %0d new, %0d over",
+           job.describe(),
+           result.write ? "write" : "abandon",
+           result.evidence_count,
+           result.hits,
+           result.flips,
+           result.dropped_age,
+           result.added,
+           result.dropped_overflow
+           ));
       job.learn_result = result;
       if (!result.write) return;
 
@@ -984,25 +1025,49 @@ package bs_ref_model_pkg;
       if (address != write.address)
         error($sformatf("%s to 0x%010h, expected 0x%010h", where, address, write.address));
       if (failed != write.error)
-        error($sformatf("%s answered %s, the slave was set to %s", where, failed ? "error" : "OKAY",
-                        write.error ? "error" : "OKAY"));
+        error($sformatf(
+              "%s answered %s, the slave was set to %s",
+              where,
+              failed ? "error" : "OKAY",
+              write.error ? "error" : "OKAY"
+              ));
       seen = decode_entry(beats);
       wanted = decode_entry(write.beats);
       if (beats[0] != write.beats[0])
-        error($sformatf("%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
-                        where, learn_describe(seen), beats[0][127:112], beats[0],
-                        learn_describe(wanted), write.beats[0][127:112], write.beats[0]));
+        error($sformatf(
+              "%s header %s crc 0x%04h raw 0x%032h, expected %s crc 0x%04h raw 0x%032h",
+              where,
+              learn_describe(
+                  seen
+              ),
+              beats[0][127:112],
+              beats[0],
+              learn_describe(
+                  wanted
+              ),
+              write.beats[0][127:112],
+              write.beats[0]
+              ));
       for (int s = 0; s < int'(ENTRY_SLOTS); s++) begin
         if (seen.slots[s] != wanted.slots[s]) begin
-          error($sformatf("%s slot %0d is %s, expected %s", where, s,
-                          learn_slot_text(seen.slots[s]), learn_slot_text(wanted.slots[s])));
+          error($sformatf(
+                "%s slot %0d is %s, expected %s",
+                where,
+                s,
+                learn_slot_text(
+                    seen.slots[s]
+                ),
+                learn_slot_text(
+                    wanted.slots[s]
+                )
+                ));
           break;
         end
       end
       for (int b = 1; b < int'(ENTRY_BEATS); b++) begin
         if (beats[b] != write.beats[b]) begin
-          error($sformatf("%s beat %0d is 0x%032h, expected 0x%032h", where, b, beats[b],
-                          write.beats[b]));
+          error($sformatf(
+                "%s beat %0d is 0x%032h, expected 0x%032h", where, b, beats[b], write.beats[b]));
           break;
         end
       end

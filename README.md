@@ -23,12 +23,14 @@ Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD control
 ## Features
 
 - APB4 register block with matrix load and validated commit, LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
-- Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, and escalation from hard retry to 2-bit and 3-bit soft.
+- Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, escalation from hard retry to 2-bit and 3-bit soft and the mask-assisted step, defect lookups and prefetches, and the hand-off of cleanly decoded jobs to the learner.
 - Sense receiver with read-disagreement plane, erased-page detection, and truncation, overrun, timeout and identifier checks.
 - Layered offset min-sum decoder, one circulant per cycle across 256 lanes, with compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
 - Output formatter with the outer CRC-32 check and a status beat per job.
+- Defect-map cache of 4 ways by 16 sets with an AXI4 master to the DRAM table, entry checks, write-back and the mask expander.
+- Stuck-cell learner that updates a codeword's defect entry from its reads and its decoded word.
 
-The defect-map cache and the stuck-cell learner are specified but not built. The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
+The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
@@ -52,6 +54,7 @@ The test command is `make lint elab test mutants mutants-equiv`. It needs Verila
 | `make synth` | synthesis for ASAP7 at the slow corner (not in CI) |
 | `make fer` | the FER target run (not in CI, about 10 minutes) |
 | `make model` | model checks of the defect-map cache protocol with rumur (not in CI), see [doc/protocol_model.rst](doc/protocol_model.rst) |
+| `make mask-fer` | the mask-assisted FER target through the whole block (not in CI, about 12 minutes on two cores) |
 
 ## Measured results
 
@@ -62,6 +65,7 @@ Each figure names the make target that measured it. The targets are the customer
 | decoder cycles a codeword at 10 iterations, early termination off, back to back | at most 6,547 (300 MB/s) | 5,760, no hazard stall (341 MB/s) | `make test` (`dec_throughput`) |
 | block cycles a codeword, hard jobs back to back, same settings | at most 6,547 | 5,760 | `make test` (`throughput_top`) |
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 71 against 63, 1.13 times | `make fer` |
+| frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 39 against 255, 0.15 times | `make mask-fer` |
 | worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +67 ps, 227,697 cells, 126 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +193 ps, 207,388 cells, 104 macros | `make synth` |
 
