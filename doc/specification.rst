@@ -306,7 +306,7 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 - A lookup whose address has a valid line hits. One whose address has a fill in flight, or a write-back waiting for its response, joins that transaction and leaves the tag stage, so no entry is fetched twice and a later hit is not held up. It counts as a hit. Each miss-status register and the write-back keep a set of joined owners (the three slots and the learner), and are answered in turn when the transaction ends. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
 - Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD or ENTRY_BAD.
 - A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight or a write-back in progress completes at once and counts as a hit, and one that would have to wait for a way or a register, or that the address stage cannot take in its cycle, is dropped and not counted. When both are offered, the learner's lookup goes first, then a scheduler lookup, then a prefetch.
-- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A commit of the line starts only after every waiting owner has been served. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
+- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A commit of the line starts only after every waiting owner has been served. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated, and its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
 Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill or a write-back leaves the tag stage at once. Every event that changes line state (the last beat of a fill, a write response, the end of a read, the start of a commit, an abandon) takes effect in the cycle it happens, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle.
