@@ -136,6 +136,8 @@ module bs_defect_cache
   key_t                     answer_key;
   logic                     commit_start;
   logic                     commit_busy;
+  logic                     response_error;
+  logic                     refill_room;
   logic                     hold;
   logic        [LINE_W-1:0] hold_line;
   entry_addr_t              hold_addr;
@@ -183,6 +185,8 @@ module bs_defect_cache
       .commit_busy      (commit_busy),
       .commit_done      (learn.commit_done),
       .commit_error     (learn.commit_error),
+      .response_error   (response_error),
+      .refill_room      (refill_room),
       .hold             (hold),
       .hold_line        (hold_line),
       .hold_addr        (hold_addr),
@@ -406,6 +410,7 @@ module bs_defect_cache
       .hold_addr      (hold_addr),
       .readers_on_line(readers_on_line),
       .fill_writing   (fill_write),
+      .refill_room    (refill_room),
       .commit_valid   (learn.commit_valid),
       .commit_ready   (learn.commit_ready),
       .commit_data    (learn.commit_data),
@@ -414,6 +419,7 @@ module bs_defect_cache
       .commit_busy    (commit_busy),
       .commit_done    (learn.commit_done),
       .commit_error   (learn.commit_error),
+      .response_error (response_error),
       .ram_write      (commit_write),
       .ram_write_addr (commit_write_addr),
       .ram_write_data (commit_write_data),

@@ -48,6 +48,8 @@ module bs_defect_tags
     input  logic                     commit_busy,
     input  logic                     commit_done,
     input  logic                     commit_error,
+    input  logic                     response_error,     // error response taken this cycle
+    output logic                     refill_room,        // a register is free for a re-read
     output logic                     hold,
     output logic [       LINE_W-1:0] hold_line,
     output entry_addr_t              hold_addr,
@@ -57,7 +59,6 @@ module bs_defect_tags
     output logic                     count_miss
 );
 
-  localparam logic [1:0] SOURCE_SCHED = 2'd0;
   localparam logic [1:0] SOURCE_PREFETCH = 2'd1;
   localparam logic [1:0] SOURCE_LEARN = 2'd2;
   localparam int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS;
@@ -94,17 +95,15 @@ module bs_defect_tags
   // A lookup that misses or finds its entry in a fill or a write-back leaves the tag stage and
   // waits here, one entry a client, because a slot and the learner each have at most one lookup in
   // the cache. When its transaction ends it goes to the expander or answer stream ahead of a
-  // tag-stage hit. One that joined a write-back with an error response goes back to the tag stage.
+  // tag-stage hit. Owners of a write-back that ends in an error move to a re-read of the line.
   logic        [NUM_CLIENTS-1:0]              join_q;
   logic        [NUM_CLIENTS-1:0]              join_write_q;  // joined the write-back
   logic        [NUM_CLIENTS-1:0]              join_ready_q;  // transaction ended
   logic        [NUM_CLIENTS-1:0]              join_bad_q;
-  logic        [NUM_CLIENTS-1:0]              join_retry_q;  // write-back failed, look up again
   logic        [NUM_CLIENTS-1:0][MSHR_W-1:0]  join_mshr_q;
   logic        [NUM_CLIENTS-1:0][LINE_W-1:0]  join_line_q;
   key_t        [NUM_CLIENTS-1:0]              join_key_q;
   tid_t        [NUM_CLIENTS-1:0]              join_tid_q;
-  entry_addr_t [NUM_CLIENTS-1:0]              join_addr_q;
 
   // The abandon is registered, because it arrives late from the learner.
   logic abandon_q;
@@ -142,6 +141,23 @@ module bs_defect_tags
     end
   end
 
+  // RE-READ AFTER A FAILED WRITE-BACK
+  // Live owners of a write-back that ends in an error are served by a new fill of the same line.
+  // The error response is taken only while a register is free, and no lookup allocates in that
+  // cycle or the next, so the register is still free when the response reaches this stage.
+  logic [NUM_CLIENTS-1:0] write_owner;
+  logic                   refill;
+
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      write_owner[client] = join_waiting[client] && join_write_q[client] && !join_ready_q[client];
+    end
+  end
+
+  assign refill = commit_done && commit_error && |write_owner;
+  assign refill_room = !(&mshr_valid_q);
+  assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
+
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
   line_state_e [NUM_LINES-1:0]              line_state_event;
@@ -159,7 +175,7 @@ module bs_defect_tags
       line_state_event[fill_done_line] = fill_done_bad ? LINE_INVALID : LINE_VALID;
     end
     if (commit_done && commit_error) begin
-      line_state_event[hold_line_q] = LINE_INVALID;
+      line_state_event[hold_line_q] = refill ? LINE_FILLING : LINE_INVALID;
     end
     hold_event = hold_q && !abandon_q && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
@@ -174,7 +190,7 @@ module bs_defect_tags
           if (fill_done && !fill_done_bad && join_mshr_q[client] == fill_done_mshr) begin
             join_pinned[fill_done_line] = 1'b1;
           end
-        end else if (!join_bad_q[client] && !join_retry_q[client]) begin
+        end else if (!join_bad_q[client]) begin
           join_pinned[join_line_q[client]] = 1'b1;
         end
       end
@@ -197,6 +213,8 @@ module bs_defect_tags
   logic [WAY_W-1:0] hit_way;
   logic             fill_hit;
   logic [MSHR_W-1:0] fill_mshr;
+  logic             mshr_free;
+  logic [MSHR_W-1:0] free_mshr;
 
   assign set = stage_addr_q[SET_W-1:0];
   assign tag = stage_addr_q[$bits(entry_addr_t)-1:SET_W];
@@ -220,6 +238,10 @@ module bs_defect_tags
         fill_hit  = 1'b1;
         fill_mshr = MSHR_W'(mshr);
       end
+    end
+    if (refill && hold_addr == stage_addr_q) begin
+      fill_hit  = 1'b1;
+      fill_mshr = free_mshr;
     end
   end
 
@@ -247,8 +269,6 @@ module bs_defect_tags
   // An invalid way goes first, else the least recently used way that is not pinned.
   logic             victim_found;
   logic [WAY_W-1:0] victim_way;
-  logic             mshr_free;
-  logic [MSHR_W-1:0] free_mshr;
 
   always_comb begin
     logic invalid_found;
@@ -289,23 +309,14 @@ module bs_defect_tags
   logic                      expander_join;
   logic [SLOT_W-1:0]         expander_client;
   logic                      answer_join;
-  logic                      retry_any;
-  logic [SLOT_W-1:0]         retry_client;
 
   always_comb begin
     expander_join = 1'b0;
     expander_client = '0;
-    retry_any = 1'b0;
-    retry_client = '0;
     for (int client = NUM_SLOTS - 1; client >= 0; client--) begin
       if (join_waiting[client] && join_ready_q[client]) begin
-        if (join_retry_q[client]) begin
-          retry_any = 1'b1;
-          retry_client = SLOT_W'(client);
-        end else begin
-          expander_join = 1'b1;
-          expander_client = SLOT_W'(client);
-        end
+        expander_join = 1'b1;
+        expander_client = SLOT_W'(client);
       end
     end
     answer_join = join_q[CLIENT_LEARN] && join_ready_q[CLIENT_LEARN];
@@ -341,7 +352,7 @@ module bs_defect_tags
   assign is_learn = stage_source_q == SOURCE_LEARN;
   assign stage_stale = !is_prefetch && !is_learn && !is_live(stage_tid_q, slot_live, slot_gen);
   assign reader_free = is_learn ? answer_free : expander_free;
-  assign can_allocate = victim_found && mshr_free;
+  assign can_allocate = victim_found && mshr_free && !refill && !response_error;
   assign hit_line = {set, hit_way};
   assign stage_client = is_learn ? CLIENT_W'(CLIENT_LEARN) : CLIENT_W'(stage_tid_q.slot);
 
@@ -391,14 +402,11 @@ module bs_defect_tags
     end
   end
 
-  // A lookup sent back by a failed write-back takes the tag stage ahead of the address stage.
   logic stage_load;
-  logic stage_retry;
 
   assign stage_load = !stage_valid_q || leave;
-  assign stage_retry = stage_load && retry_any;
-  assign in_ready = stage_load && !retry_any;
-  assign in_empty = !stage_valid_q && !retry_any;
+  assign in_ready = stage_load;
+  assign in_empty = !stage_valid_q;
 
   // UNIT STARTS
   always_comb begin
@@ -425,13 +433,13 @@ module bs_defect_tags
     end
   end
 
-  assign alloc_valid = allocate;
+  assign alloc_valid = allocate || refill;
   assign alloc_mshr = free_mshr;
-  assign alloc_addr = stage_addr_q;
-  assign alloc_line = {set, victim_way};
+  assign alloc_addr = refill ? hold_addr : stage_addr_q;
+  assign alloc_line = refill ? hold_line_q : {set, victim_way};
 
   // Dropped prefetches and stale lookups count nowhere.
-  assign count_miss = allocate;
+  assign count_miss = allocate || refill;
   assign count_hit = leave && !allocate && !stage_stale && (!is_prefetch || line_hit || fill_hit);
 
   // STAGE UPDATE
@@ -439,17 +447,12 @@ module bs_defect_tags
     if (!rst_n) begin
       stage_valid_q <= 1'b0;
     end else if (stage_load) begin
-      stage_valid_q <= in_valid || retry_any;
+      stage_valid_q <= in_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (stage_retry) begin
-      stage_source_q <= SOURCE_SCHED;
-      stage_key_q <= join_key_q[retry_client];
-      stage_tid_q <= join_tid_q[retry_client];
-      stage_addr_q <= join_addr_q[retry_client];
-    end else if (in_ready && in_valid) begin
+    if (in_ready && in_valid) begin
       stage_source_q <= in_source;
       stage_key_q <= in_key;
       stage_tid_q <= in_tid;
@@ -484,9 +487,6 @@ module bs_defect_tags
       if (join_to_answer) begin
         join_q[CLIENT_LEARN] <= 1'b0;
       end
-      if (stage_retry) begin
-        join_q[retry_client] <= 1'b0;
-      end
       if (park) begin
         join_q[stage_client] <= 1'b1;
       end
@@ -501,22 +501,23 @@ module bs_defect_tags
           join_bad_q[client]   <= fill_done_bad;
           join_line_q[client]  <= fill_done_line;
         end
-        if (join_write_q[client] && commit_done) begin
+        if (join_write_q[client] && commit_done && !commit_error) begin
           join_ready_q[client] <= 1'b1;
-          join_retry_q[client] <= commit_error;
         end
+      end
+      if (refill && write_owner[client]) begin
+        join_write_q[client] <= 1'b0;
+        join_mshr_q[client]  <= free_mshr;
       end
     end
     if (park) begin
       join_write_q[stage_client] <= park_write;
       join_ready_q[stage_client] <= 1'b0;
       join_bad_q[stage_client] <= 1'b0;
-      join_retry_q[stage_client] <= 1'b0;
       join_mshr_q[stage_client] <= allocate ? free_mshr : fill_mshr;
       join_line_q[stage_client] <= hit_line;
       join_key_q[stage_client] <= stage_key_q;
       join_tid_q[stage_client] <= stage_tid_q;
-      join_addr_q[stage_client] <= stage_addr_q;
     end
   end
 
@@ -540,6 +541,8 @@ module bs_defect_tags
 
       if (allocate) begin
         line_state_q[{set, victim_way}] <= LINE_FILLING;
+      end
+      if (alloc_valid) begin
         mshr_valid_q[free_mshr] <= 1'b1;
       end
 
@@ -557,7 +560,9 @@ module bs_defect_tags
   always_ff @(posedge clk) begin
     if (allocate) begin
       line_tag_q[{set, victim_way}] <= tag;
-      mshr_addr_q[free_mshr] <= stage_addr_q;
+    end
+    if (alloc_valid) begin
+      mshr_addr_q[free_mshr] <= alloc_addr;
     end
     if (answer_start) begin
       hold_line_q <= answer_line;
@@ -566,14 +571,13 @@ module bs_defect_tags
 
   assign hold = hold_q;
   assign hold_line = hold_line_q;
-  assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
 
   // A waiting lookup that has not been served yet counts as a reader of the held line.
   always_comb begin
     hold_owned = 1'b0;
     for (int client = 0; client < NUM_CLIENTS; client++) begin
       if (join_q[client] && join_ready_q[client] && !join_bad_q[client] &&
-          !join_retry_q[client] && join_line_q[client] == hold_line_q) begin
+          join_line_q[client] == hold_line_q) begin
         hold_owned = 1'b1;
       end
     end

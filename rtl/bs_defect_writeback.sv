@@ -13,6 +13,7 @@ module bs_defect_writeback
     input  entry_addr_t             hold_addr,
     input  logic                    readers_on_line,  // expander or answer stream reads the line
     input  logic                    fill_writing,     // the fill owns the RAM write port
+    input  logic                    refill_room,      // a register is free for a re-read
     // commit beats
     input  logic                    commit_valid,
     output logic                    commit_ready,
@@ -22,6 +23,7 @@ module bs_defect_writeback
     output logic                    commit_busy,      // lookups of the line wait
     output logic                    commit_done,
     output logic                    commit_error,
+    output logic                    response_error,   // error response taken this cycle
     // line RAM
     output logic                    ram_write,
     output logic [  RAM_ADDR_W-1:0] ram_write_addr,
@@ -101,10 +103,13 @@ module bs_defect_writeback
   assign wdata = w_data_q;
   assign wlast = w_last_q;
 
-  // A response counts only once the whole burst has gone out, any other is dropped.
-  assign bready = rst_n;
+  // A response counts only once the whole burst has gone out, any other is dropped. An error
+  // response waits for a free register, because lookups that joined the write-back read the entry
+  // again.
+  assign bready = rst_n && (bresp == AXI_RESP_OKAY || refill_room);
   // The response is registered before it reaches the line state.
   assign response = bvalid && bready && bid == '0 && state_q == ST_WRITE && aw_done_q && w_done_q;
+  assign response_error = response && bresp != AXI_RESP_OKAY;
   assign commit_done = rst_n && response_q;
   assign commit_error = rst_n && response_q && response_error_q;
 

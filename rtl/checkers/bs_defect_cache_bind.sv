@@ -56,6 +56,7 @@ bind bs_defect_cache bs_defect_cache_checker u_defect_cache_checker (
     .commit_data       (learn.commit_data),
     .commit_last       (learn.commit_last),
     .commit_done       (learn.commit_done),
+    .commit_error      (learn.commit_error),
     .abandon           (learn.abandon),
     .mask_en           (mask_port.en),
     .mask_we           (mask_port.we),
@@ -74,6 +75,14 @@ bind bs_defect_cache bs_defect_cache_checker u_defect_cache_checker (
     .pinned            (u_tags.pinned),
     .alloc_valid       (alloc_valid),
     .alloc_line        (alloc_line),
+    .alloc_refill      (u_tags.refill),
     .hold              (hold),
-    .hold_line         (hold_line)
+    .hold_line         (hold_line),
+    .join_valid        (u_tags.join_q),
+    .join_write        (u_tags.join_write_q),
+    .join_ready        (u_tags.join_ready_q),
+    .join_bad          (u_tags.join_bad_q),
+    .join_mshr         (u_tags.join_mshr_q),
+    .join_line         (u_tags.join_line_q),
+    .write_owner       (u_tags.write_owner)
 );

@@ -3,7 +3,8 @@ module bs_defect_cache_checker
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
-    parameter int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS
+    parameter int unsigned NUM_LINES   = CACHE_WAYS * CACHE_SETS,
+    parameter int unsigned NUM_CLIENTS = NUM_SLOTS + 1
 ) (
     input logic                                     clk,
     input logic                                     rst_n,
@@ -65,6 +66,7 @@ module bs_defect_cache_checker
     input logic [          AXI_DATA_W-1:0]          commit_data,
     input logic                                     commit_last,
     input logic                                     commit_done,
+    input logic                                     commit_error,
     input logic                                     abandon,
     // M plane
     input logic                                     mask_en,
@@ -85,8 +87,17 @@ module bs_defect_cache_checker
     input logic [           NUM_LINES-1:0]          pinned,
     input logic                                     alloc_valid,
     input logic [              LINE_W-1:0]          alloc_line,
+    input logic                                     alloc_refill,     // re-read of the held line
     input logic                                     hold,
-    input logic [              LINE_W-1:0]          hold_line
+    input logic [              LINE_W-1:0]          hold_line,
+    // lookups waiting for a fill or a write-back
+    input logic [         NUM_CLIENTS-1:0]          join_valid,
+    input logic [         NUM_CLIENTS-1:0]          join_write,
+    input logic [         NUM_CLIENTS-1:0]          join_ready,
+    input logic [         NUM_CLIENTS-1:0]          join_bad,
+    input logic [         NUM_CLIENTS-1:0][MSHR_W-1:0] join_mshr,
+    input logic [         NUM_CLIENTS-1:0][LINE_W-1:0] join_line,
+    input logic [         NUM_CLIENTS-1:0]          write_owner       // live write-back owner
 );
 
   // Reset low in the sampled cycle also excuses a drop or a change, because disable iff sees the
@@ -387,13 +398,52 @@ module bs_defect_cache_checker
   end
 
   pinned_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !pinned[alloc_line])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_refill |-> !pinned[alloc_line])
   else $error("pinned line %0d replaced", alloc_line);
 
   held_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && hold |-> alloc_line != hold_line)
+      alloc_valid && !alloc_refill && hold |-> alloc_line != hold_line)
   else $error("the learner's line replaced");
+
+  // WRITE-BACK OWNERS
+  // Checked on the owner records rather than on the pin vector, which is what they protect.
+  refill_of_held_line :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_refill |-> alloc_valid && commit_done && commit_error && alloc_line == hold_line)
+  else $error("re-read of line %0d outside a failed write-back", alloc_line);
+
+  error_response_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bvalid && bready && bresp != AXI_RESP_OKAY |-> !(&mshr_valid))
+  else $error("error response taken with every register busy");
+
+  for (genvar client = 0; client < NUM_CLIENTS; client++) begin : g_client
+    entry_addr_t owner_addr;
+
+    assign owner_addr = {line_tag[join_line[client]], join_line[client][LINE_W-1:WAY_W]};
+
+    owner_line_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid && !alloc_refill && join_valid[client] && !join_bad[client] &&
+        (join_ready[client] || join_write[client]) |-> alloc_line != join_line[client])
+    else $error("line %0d replaced before its owner %0d was served", alloc_line, client);
+
+    failed_owner_reread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_done && commit_error && write_owner[client] |=>
+        join_valid[client] && !join_write[client] && !join_ready[client] &&
+        mshr_valid[join_mshr[client]] && mshr_addr[join_mshr[client]] == owner_addr &&
+        line_filling[join_line[client]])
+    else $error("owner %0d of a failed write-back not moved to a re-read", client);
+
+    commit_after_owner :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        commit_valid && commit_ready && !commit_busy && join_valid[client] &&
+        join_ready[client] && !join_bad[client] |-> join_line[client] != hold_line)
+    else $error("commit of line %0d before its owner %0d was served", hold_line, client);
+  end
 
   no_read_under_commit :
   assert property (@(posedge clk) disable iff (!rst_n)
