@@ -134,12 +134,16 @@ Defect-map cache tests
      - table sizes 0 to 22 with a base that wraps, every AR address checked
    * - ``cache_learn``, ``cache_race``
      - learner lookup, commit, abandon and write error, lookups that join a write-back (answered with the new entry, or read again after an error response), a commit behind the expander and behind a waiting lookup, prefetches racing the learner's line in its set
+   * - ``cache_wb_error``
+     - two lookups join a write-back answered with an error while eight prefetches hold every register. The response waits with ``m_axi_bready`` low until a register is free, and one re-read then serves both lookups with the old entry and counts once in ``DEFECT_MISSES``
+   * - ``cache_wb_pinned``
+     - a lookup joins a write-back answered OKAY while a hit keeps the expander busy, then a miss into the same set finds the written-back line oldest and must take another way, and the joined lookup gets the new entry's M plane
    * - ``cache_reset``
      - reset with reads and a write in flight, stray R and B after it, a lookup in the first cycle after reset
    * - ``cache_random``
      - a random mix of lookups, prefetches and learner transactions with corrupt entries and error responses, on fixed seeds and from a random start state
 
-Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants and every M-plane write.
+Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants, the owners of write-backs and every M-plane write.
 
 Targets
 -------

@@ -586,6 +586,8 @@ module tb_cache;
       "sizes": test_sizes();
       "learn": test_learn();
       "race": test_race();
+      "wb_error": test_wb_error();
+      "wb_pinned": test_wb_pinned();
       "reset": test_reset();
       "random": test_random();
       default: fail($sformatf("unknown test %s", test_name));

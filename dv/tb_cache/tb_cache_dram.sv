@@ -31,6 +31,7 @@ module tb_cache_dram (
   int unsigned     read_error_pct = 0;
   bit              hold_reads = 1'b0;  // no read data while set
   bit              write_error_next = 1'b0;
+  bit              hold_writes = 1'b0;  // no write response while set
 
   // STATE
   logic [AXI_DATA_W-1:0] memory[logic [AXI_ADDR_W-1:0]];  // by 16-byte beat address
@@ -236,7 +237,7 @@ module tb_cache_dram (
           axi.bvalid <= 1'b1;
           axi.bid <= '0;
           axi.bresp <= 2'b00;
-        end else if (response_cycle.size() > 0 && response_cycle[0] <= cycle) begin
+        end else if (!hold_writes && response_cycle.size() > 0 && response_cycle[0] <= cycle) begin
           void'(response_cycle.pop_front());
           axi.bvalid <= 1'b1;
           axi.bid <= '0;

@@ -568,6 +568,130 @@ task automatic test_race();
   check_statistics(dropped, 0, 1);
 endtask
 
+function automatic int unsigned reads_of(int unsigned key);
+  logic [39:0] addr = table_address(cfg.defect_base, cfg.defect_size_log2, key);
+  int unsigned count = 0;
+  foreach (u_dram.read_log[index]) if (u_dram.read_log[index].addr == addr) count++;
+  return count;
+endfunction
+
+// Two lookups join a write-back that ends in an error while every register is busy.
+task automatic test_wb_error();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  entry_t old_entry;
+  bit error;
+  bit response_held = 1'b0;
+  int unsigned writes;
+  int unsigned guard;
+  int unsigned learner = 0;
+  keys.push_back(key_in_set(0));
+  for (int set = 1; set <= NUM_MSHRS; set++) keys.push_back(key_in_set(set, keys));
+  foreach (keys[index]) store(keys[index], promoted_entry(keys[index], 10 + index));
+  old_entry = table_entry(keys[0]);
+  learn_lookup(keys[0], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_PRESENT) fail("present entry not present to the learner");
+  writes = u_dram.writes_done;
+  u_dram.write_error_next = 1'b1;
+  u_dram.hold_writes = 1'b1;
+  fork
+    learn_commit(promoted_entry(keys[0], 40), error);
+    begin
+      // Join once the burst is in DRAM, so the table shows what the failed write left.
+      while (u_dram.writes_done == writes) @(posedge clk);
+      lookup(0, keys[0]);
+      lookup(1, keys[0]);
+      repeat (8) @(posedge clk);
+
+      // Busy registers
+      u_dram.hold_reads = 1'b1;
+      for (int index = 1; index <= NUM_MSHRS; index++) prefetch(keys[index]);
+      guard = 0;
+      while (u_dram.outstanding != NUM_MSHRS && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      if (u_dram.outstanding != NUM_MSHRS) fail("prefetches did not take every register");
+
+      // The error response waits for a register
+      u_dram.hold_writes = 1'b0;
+      guard = 0;
+      while (!axi_if.bvalid && guard < 1000) begin
+        @(posedge clk);
+        guard++;
+      end
+      repeat (40) @(posedge clk);
+      response_held = axi_if.bvalid && !axi_if.bready;
+      if (!response_held) fail("error response taken with every register busy");
+      if (expected.size() != 2) fail("owners of the write-back answered before the read");
+      u_dram.hold_reads = 1'b0;
+    end
+  join
+  wait_results();
+  wait_quiet();
+  if (!error) fail("write error not reported");
+  if (table_entry(keys[0]) != old_entry) fail("failed write changed DRAM");
+  if (reads_of(keys[0]) != 2)
+    fail($sformatf("entry read %0d times, expected 2", reads_of(keys[0])));
+  // The re-read counts as a miss on top of the two hits of the joined lookups.
+  check_statistics(0, 0, learner + 1);
+endtask
+
+// A lookup joins an OKAY write-back, and a miss into the same set wants its line before the
+// expander has served it.
+task automatic test_wb_pinned();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  entry_t next;
+  bit error;
+  int unsigned writes;
+  int unsigned learner = 0;
+  for (int index = 0; index < 5; index++) keys.push_back(key_in_set(0, keys));
+  keys.push_back(key_in_set(5, keys));
+  foreach (keys[index]) store(keys[index], promoted_entry(keys[index], 8 + 3 * index));
+  // keys[0] is the learner's, keys[1] to keys[3] fill the set, keys[4] is the miss, keys[5] the
+  // hit that keeps the expander busy.
+  lookup(1, keys[5]);
+  for (int index = 1; index <= 3; index++) prefetch(keys[index]);
+  wait_results();
+  wait_quiet();
+  learn_lookup(keys[0], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_PRESENT) fail("present entry not present to the learner");
+  next = promoted_entry(keys[0], 30);
+  writes = u_dram.writes_done;
+  u_dram.hold_writes = 1'b1;
+  u_dram.latency_max = 4;
+  fork
+    learn_commit(next, error);
+    begin
+      while (u_dram.writes_done == writes) @(posedge clk);
+      lookup(0, keys[0]);
+      repeat (4) @(posedge clk);
+      lookup(1, keys[5]);
+      repeat (4) @(posedge clk);
+
+      // Make the learner's line the oldest of its set
+      for (int index = 1; index <= 3; index++) prefetch(keys[index]);
+      repeat (4) @(posedge clk);
+      u_dram.hold_writes = 1'b0;
+    end
+  join
+  lookup(2, keys[4]);
+  if (expected.size() != 3) fail("the joined lookup was answered before the expander was free");
+  wait_results();
+  wait_quiet();
+  u_dram.latency_max = 30;
+  if (error) fail("commit error on an OKAY response");
+  if (table_entry(keys[0]) != next) fail("write-back did not reach DRAM");
+  if (reads_of(keys[0]) != 1) fail("the written-back line was read again");
+  if (reads_of(keys[4]) != 1) fail("the miss did not read its entry once");
+  check_statistics(0, 0, learner);
+endtask
+
 // RESET
 task automatic test_reset();
   int unsigned keys[$];
