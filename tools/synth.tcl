@@ -23,11 +23,23 @@ read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} $libs
 # Bound checkers and macro models are left out, so every macro stays a Liberty cell.
 set sources {}
 set includes {}
-set handle [open $file_list]
-foreach line [split [read $handle] "\n"] {
-  regsub {//.*$|#.*$} $line {} line
-  foreach word $line {
-    if {[string match +incdir+* $word]} {
+proc read_list {file_list} {
+  global sources includes
+  set handle [open $file_list]
+  set words {}
+  foreach line [split [read $handle] "\n"] {
+    regsub {//.*$|#.*$} $line {} line
+    lappend words {*}$line
+  }
+  close $handle
+  set nested 0
+  foreach word $words {
+    if {$nested} {
+      read_list $word
+      set nested 0
+    } elseif {$word eq "-f"} {
+      set nested 1
+    } elseif {[string match +incdir+* $word]} {
       foreach dir [lrange [split $word +] 2 end] {
         if {$dir ne ""} {
           lappend includes $dir
@@ -38,7 +50,7 @@ foreach line [split [read $handle] "\n"] {
     }
   }
 }
-close $handle
+read_list $file_list
 
 set read_options [list -top $top]
 foreach dir $includes {
