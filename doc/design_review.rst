@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. Every fault below is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -31,12 +31,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The learner rewrites a cache line in place while the mask expander streams it for another job on the same codeword, so the expander sees old and new slots mixed.
      - medium
      - The learner builds in a private buffer and commits atomically, after current readers, while new readers wait.
-     - not built yet, the test is in the test plan
+     - top tests ``learn_two_jobs`` and ``learn_set_race``, and the cache checker's rule that every expanded mask is ascending and complete
    * - DR5
      - At a high error rate every job yields more than 64 evidence positions, so only low positions are kept and stuck cells in high columns are never learned.
      - medium
-     - Known positions always count, new ones start at a scan column that advances per job, unpromoted slots age out, and overflow keeps promoted, then higher count, then younger, then lower position.
-     - not built yet, the test is in the test plan
+     - Known positions always count, new ones start at a scan column that advances per job, unpromoted slots age out, and overflow keeps promoted, then higher count, then younger, then earlier in the job's scan order.
+     - learner test ``learn_unit_high_columns``, top tests ``learn_parity_columns`` and ``learn_capacity`` (the tie order was changed, see DM6)
    * - DR6
      - A sense request times out, the slot is reused, and the late packet of the old request carries the identifier the new request expects.
      - high
@@ -61,7 +61,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Offset min-sum at these widths failed 7.5 times as many frames as floating-point BP at one operating point, and the FER target had no reference or operating point.
      - medium
      - The reference is flooding sum-product on exact region LLRs, the operating point is chosen from its own sweep, and a fixed-point study sets offset and table scaling first.
-     - ``make fer`` and the fixed-point study in the channel model note (the target is missed, see the known issues)
+     - ``make fer`` and the studies in the channel model note (met with the third study's arithmetic)
    * - DR11
      - The defect-table index was a hash modulo a programmable size, which is a divide on signals.
      - medium
@@ -81,9 +81,69 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The learner's cache line is not pinned between its lookup and its commit, so a prefetch can take the way and the commit overwrites another codeword's entry.
      - high
      - The learner pins its line from the lookup until the write response or until the update is abandoned.
-     - not built yet, the rule is in the specification and the test in the test plan
+     - top test ``learn_set_race``, cache test ``cache_race`` and the pinned-line rule of the cache checker
    * - R4
      - With column weight 4 every binary column of the parity part has four ones, so its rows add to zero and it can never be inverted. The planned encoder cannot exist.
      - high
      - The generator requires parity rank 4,095, fixes one parity bit at zero and encodes with the remaining system.
      - the code generator's rank check, and the syndrome check of every encoded word
+   * - DM1
+     - Cache lines were to be tagged by key. Two keys that share a table entry then get two lines, the learner's commit for one leaves the other line holding the old entry, and a later commit from that stale copy overwrites the newer entry in DRAM.
+     - high
+     - Lines are tagged by the entry's DRAM address, so one line serves every key of an entry, and the entry belongs to the key in its header.
+     - top test ``defect_wait_fill`` (two keys of one entry, one read). A learner commit through a shared entry has no directed test yet, see the known issues.
+   * - DM2
+     - The 6-bit generation wraps while a lookup of a finished job still waits on its fill, so the lookup matches the slot's new live lookup and writes its mask into another job's M plane.
+     - high
+     - The cache drops every lookup of a slot in any cycle in which the slot's live bit is low and reports nothing for it, and the live bit is low for a cycle between two jobs.
+     - top test ``defect_generation_wrap``, cache test ``cache_stale``, protocol models
+   * - DM3
+     - After a reset the cache reuses AXI IDs at once, so a late beat or write response of a transaction cut by the reset is taken for a new one. Write data carries no ID, so a cut write burst cannot be told apart at all.
+     - medium
+     - The interface note makes the AXI4 reset global: the interconnect and the DRAM slave are reset with the block.
+     - top test ``defect_reset``, cache test ``cache_reset``
+   * - DM4
+     - A prefetch whose entry is filling waits in the tag stage and holds up lookups behind it, although a prefetch has no result.
+     - medium
+     - A prefetch never waits. It completes as a hit on a valid line, a fill or a write-back, and is dropped when it would need a way, a register or the busy address stage.
+     - top test ``defect_prefetch_no_wait``, cache tests ``cache_inflight`` and ``cache_pinned``
+   * - DM5
+     - A lookup that waits in the tag stage on a fill or a write-back holds every later lookup, so a hit can wait out a DRAM read and the hit adds thousands of cycles to the LLR stream.
+     - high
+     - A lookup that finds its entry's fill or write-back in flight joins it and leaves the tag stage. Fill owners go ahead of tag-stage hits, and a commit waits for every waiting owner.
+     - top tests ``defect_fill_vs_hits`` and ``defect_hit_no_cycle``, cache tests ``cache_pending``, ``cache_race``, ``cache_wb_error`` and ``cache_wb_pinned``
+   * - DM6
+     - With ties of the overflow order broken by lower position, a high error rate fills every list with new slots of equal rank and keeps the low columns for ever, so stuck cells in the highest columns are never learned.
+     - medium
+     - Ties are broken in the job's scan order, counted from the entry's next scan column.
+     - learner test ``learn_unit_high_columns``, top test ``learn_parity_columns``
+   * - DM7
+     - A dropped fill of the learner's lookup leaves an invalid line pinned until the abandon, and the owners of a write-back that fails have left the tag stage, so nothing serves them.
+     - medium
+     - A dropped fill releases the learner's pin in its cycle. After an error write response the joined owners are served by a fresh read, and the response waits for a free register.
+     - top test ``defect_learner_bad_fill``, cache test ``cache_wb_error``
+   * - DM8
+     - The status beat is sent before the learner runs, so it cannot carry the learned flag that the interface note gave it.
+     - low
+     - The status beat carries the completion entry with the learned flag clear, and only the completion entry carries the flag.
+     - top tests ``learn_promote`` and ``learn_two_jobs`` (status beat and completion checked apart)
+   * - DM9
+     - A corrupted entry is dropped on every lookup and every learner run abandons it, so the codeword never gets a mask again. A flip of the valid bit makes the entry silently absent.
+     - low
+     - Not fixed. The learner could rewrite an entry that failed its checks, and every header but an all-zero one could be checked.
+     - listed in the known issues
+   * - DM10
+     - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked for ever.
+     - low
+     - Not fixed. Reliable reads that match the data and differ from the stuck value could clear the count.
+     - listed in the known issues
+   * - AR1
+     - The decoder text said that X writes trail the APP writes by the decision latency, while the hazard timing gives them the same cycle.
+     - low
+     - The same-cycle timing holds with a one-cycle margin, because the next pass's first write comes after the decision. The text was made one rule.
+     - decoder tests ``dec_positions`` and ``dec_flip``
+   * - AR2
+     - The decoder text said that the team's matrix never stalls, but a frame that ends early leaves passes draining whose columns the next frame's first layer may share.
+     - low
+     - The specification and the known issues say that the matrix stalls only at a frame switch after an early end. The throughput budget still holds.
+     - ``dec_throughput`` (no stall at the limit), ``flow_hazard_top``

@@ -55,7 +55,7 @@ Code and number formats
    * - bit position
      - bit (c, j), lane j of block column c, is position 256 c + j
    * - channel LLR
-     - 4-bit two's complement, -7 to 7, positive means bit 0, zero means erased
+     - 4-bit two's complement, -7 to 7, positive means bit 0, zero means erased (a table entry of -8 is reserved and decodes as given under Arithmetic)
    * - APP value
      - 6-bit two's complement, -31 to 31, saturating
    * - check-node magnitude
@@ -218,7 +218,7 @@ The result is exactly that of processing the layer passes one after another as a
 - A 144-bit scoreboard marks a column from the read of its edge until the write of that edge. An edge whose column is marked waits at the issue stage. Stalls happen only there. Every later stage carries a valid bit and always advances.
 - Layers are atomic. Once the first edge of a layer pass has issued, all its edges issue, so every issued layer drains through the back end and clears its marks.
 - The record of a layer is read once at the start of its pass and written once at its end. The sign of each edge is read with the edge and written with its write-back.
-- X writes trail the APP writes by at least the latency of the termination decision. Every edge write-back of a pass up to the ending pass writes the hard decisions of its column to X, in schedule order. When a frame ends, the queued X writes of its later layer passes are dropped, so X is exactly the word that the window checked.
+- A pass's X writes share the cycles of its APP writes (Hazard timing). The next pass's first write comes at least one cycle after the termination decision of this pass, so no X write of a later pass is ever made before the decision that drops it. Every edge write-back of a pass up to the ending pass writes the hard decisions of its column to X, in schedule order. When a frame ends, the queued X writes of its later layer passes are dropped, so X is exactly the word that the window checked.
 - Frame switch: the layer pass in progress finishes issuing, then the next frame starts. Passes issued after the ending pass still drain through the back end without writing X. First-touch reads of the next frame obey the scoreboard too, which keeps the write order of every column.
 - The result of a frame (slot, success, iterations) is reported only after every X write of that frame has been done.
 
