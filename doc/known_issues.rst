@@ -11,7 +11,6 @@ Missed targets
 Failing tests
 -------------
 
-- ``learn_promote``, ``learn_matching``, ``learn_opposite``, ``learn_ageing``, ``learn_capacity``, ``learn_parity_columns``, ``learn_write_error``, ``learn_set_race``, ``learn_two_jobs``, ``learn_reset`` and ``learn_promote_then_mask`` (xfail): after the output packet of a learning job that completed OK with two or more reads, the block neither writes the entry back nor pushes the completion, and ``STATUS.BUSY`` stays set until the cycle watchdog ends the test. A job whose packet ended later can push its completion first, which breaks the completion order. Only learning jobs whose latest read is 2-bit hang: the ``_soft3`` variants of the same tests and ``learn_soft3_reads`` pass, with every write-back equal to the model's entry. The cause lies in the learner's column scan: after a 2-bit read it indexes its reliability table with S2, a plane that the read never wrote, so the simulator's unknown value reaches the count of its word FIFO and the scan never ends. The scan must clear the soft bits that the read mode does not use, as the LLR mapper does.
 
 Features not yet built
 ----------------------
