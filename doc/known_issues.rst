@@ -33,7 +33,6 @@ Verification weaknesses
 - The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
 
 - The status beat is sent before the learner runs, so the model expects its learned flag clear and checks the flag only in the completion entry. The specification does not say which it is.
-- The learner model agrees with the RTL only on jobs whose latest read is 3-bit. After a 2-bit read the RTL hangs, so the evidence rule of 2-bit tables has been checked only against the expectations that the directed tests derive from their stimulus.
 - In ``learn_two_jobs`` the learner's commits keep the promoted set, so the mask of an overlapping expansion is the same whether it sees the old entry or the new one. An expander that mixed old and new slots with the same promoted positions would pass.
 - ``learn_set_race`` reaches a same-set fill close to a learner write-back by timing, and only reports how often it did. It cannot tell whether a prefetch met the learner's pinned line at the very cycle of the lookup.
 - The learner's reference model was written by the learner's designer, from the specification but not independently of the RTL, so a rule misread in both would pass. Its reading of "dropped when its age reaches ``AGE_LIMIT``" is an age at or above the limit after the increment, which also drops slots loaded with an age above a lowered limit.
