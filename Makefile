@@ -48,7 +48,7 @@ UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
-	coverage fer fer-rules mask-fer formal pnr model tool-versions tool-commands clean
+	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr model tool-versions tool-commands clean
 
 help:
 	@echo "make lint elab test    checks run in CI"
@@ -57,6 +57,7 @@ help:
 	@echo "make fer               RTL frame failures against the floating-point reference"
 	@echo "make fer-rules         check-node rules in floating and fixed point (FER_SEED, default 7001)"
 	@echo "make mask-fer          block frame failures with and without learned stuck cells"
+	@echo "make mask-fer-sweep    unmasked block failures over wear, which sets the mask-fer point"
 	@echo "make synth             synthesis of SYNTH_TOP (default $(SYNTH_TOP)) into $(BUILD)/synth"
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
@@ -184,6 +185,26 @@ mask-fer: $(CODE_POOL)
 	$(PYTHON) dv/run_tests.py --list dv/fer/mask.list --build $(MASK_FER_DIR)/run --simulators sim \
 	  --jobs $(JOBS) --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
 	$(PYTHON) dv/fer/mask_compare.py --dir $(MASK_FER_DIR) --frames 1000
+
+# Unmasked frames 0 to 99 at each wear, the sweep that places the mask-fer operating point.
+MASK_SWEEP_DIR := build/mask_fer_sweep
+MASK_SWEEP_WEARS ?= 3.20 3.25 3.30 3.35 3.38 3.40 3.42 3.45
+
+mask-fer-sweep: $(CODE_POOL)
+	rm -rf $(MASK_SWEEP_DIR)
+	mkdir -p $(MASK_SWEEP_DIR)
+	for wear in $(MASK_SWEEP_WEARS); do \
+	  echo "mask_sweep_$$wear dv/tb_top/tb_top.f tb_top 1 +TEST=mask_fer +MASK_FER=plain" \
+	    "+FRAME_FIRST=0 +FRAME_COUNT=100 +WEAR=$$wear +FER_OUT=$(MASK_SWEEP_DIR)/plain_$$wear.txt" \
+	    "+WATCHDOG=60000000"; \
+	done > $(MASK_SWEEP_DIR)/sweep.list
+	$(PYTHON) dv/run_tests.py --list $(MASK_SWEEP_DIR)/sweep.list --build $(MASK_SWEEP_DIR)/run \
+	  --simulators sim --jobs $(JOBS) --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
+	@for wear in $(MASK_SWEEP_WEARS); do \
+	  awk -v wear=$$wear '{ frames++; if ($$2 == 0) failures++ } \
+	    END { if (frames != 100) { print "wear " wear ": " frames + 0 " frames, 100 expected"; exit 1 } \
+	          print "wear " wear ": " failures + 0 " failures of 100" }' $(MASK_SWEEP_DIR)/plain_$$wear.txt; \
+	done
 
 # PROTOCOL MODELS
 MODEL_DIR = $(BUILD)/model

@@ -587,9 +587,11 @@ The customer's mask target is measured through the whole block with the top-leve
 
 A frame fails when its job does not complete OK. The testbench model checks every completion and output packet of both runs, so a frame is counted only when the block and the model agree on it.
 
-We chose the wear from the unmasked run alone, on frames 0 to 99, as the lowest point of the sweep at which at least 20 of the 100 frames fail. That is w = 3.38. Its raw bit error rate, without the stuck cells, lies between the 1.73 % and 1.94 % that the floating-point sweep above gives for w = 3.30 and 3.40. One masked trial of 30 frames at w = 3.40 was run before the choice, only to check that the mask-step flow works, and its result did not enter the choice.
+The wear is chosen from the unmasked run alone, on frames 0 to 99, as the lowest point of the sweep at which at least 20 of the 100 frames fail. ``make mask-fer-sweep`` runs that sweep, one simulator run of 100 frames per wear, and prints the failures at each point.
 
-.. list-table:: Unmasked sweep, frames 0 to 99, 32 stuck cells a frame
+An earlier choice of w = 3.38 and the figures measured there (39 mask-assisted against 255 unmasked failures in ``make mask-fer``) came from the previous decoder arithmetic, plain offset min-sum with channel values entered without companding and the older tables. They are replaced by the figures below. With the self-corrected arithmetic, the companded channel values and the current 3-bit tables, the unmasked run fails only 4 of the 100 frames at w = 3.38, so we repeated the sweep on the same grid before any masked run.
+
+.. list-table:: ``make mask-fer-sweep``, unmasked, frames 0 to 99, 32 stuck cells a frame
    :header-rows: 1
 
    * - Wear w
@@ -597,30 +599,20 @@ We chose the wear from the unmasked run alone, on frames 0 to 99, as the lowest 
    * - 3.20
      - 0
    * - 3.25
-     - 0
+     - 3
    * - 3.30
-     - 0
+     - 1
    * - 3.35
-     - 5
+     - 4
    * - 3.38
-     - 25
+     - 4
    * - 3.40
-     - 50
+     - 8
    * - 3.42
-     - 69
+     - 14
    * - 3.45
-     - 96
+     - 38
 
-``make mask-fer`` runs frames 0 to 999 at w = 3.38 in both ways, split into two simulator runs of 500 frames each, and fails when the mask-assisted run fails on more than half as many frames as the unmasked run.
+The lowest point with at least 20 failures is w = 3.45, and it is the new operating point. A finer grid was not needed because a point of the old grid qualifies. Without the stuck cells its raw bit error rate is 2.05 %, from the floating-point sweep above. Note that the few failures below w = 3.38 do not fall with the wear. Each of them ends before the iteration limit, on a zero syndrome whose word fails the CRC-32, which is the miscorrection described in the known issues rather than the waterfall.
 
-.. list-table:: ``make mask-fer``, frames 0 to 999 at w = 3.38
-   :header-rows: 1
-
-   * - Run
-     - Failures of 1,000
-   * - unmasked, 3-bit step only
-     - 255
-   * - mask-assisted, mask step only
-     - 39
-
-The mask-assisted run fails on 0.15 times as many frames as the unmasked run, against the allowed 0.5, so the target is met. All 216 frames that only the mask-assisted run decodes were lost by the unmasked run, and no frame that decodes unmasked fails with the mask. The two runs take about 12 minutes on two cores.
+``make mask-fer`` runs frames 0 to 999 at w = 3.45 in both ways, split into two simulator runs of 500 frames each, and fails when the mask-assisted run fails on more than half as many frames as the unmasked run.
