@@ -616,3 +616,15 @@ An earlier choice of w = 3.38 and the figures measured there (39 mask-assisted a
 The lowest point with at least 20 failures is w = 3.45, and it is the new operating point. A finer grid was not needed because a point of the old grid qualifies. Without the stuck cells its raw bit error rate is 2.05 %, from the floating-point sweep above. Note that the few failures below w = 3.38 do not fall with the wear. Each of them ends before the iteration limit, on a zero syndrome whose word fails the CRC-32, which is the miscorrection described in the known issues rather than the waterfall.
 
 ``make mask-fer`` runs frames 0 to 999 at w = 3.45 in both ways, split into two simulator runs of 500 frames each, and fails when the mask-assisted run fails on more than half as many frames as the unmasked run.
+
+.. list-table:: ``make mask-fer``, frames 0 to 999 at w = 3.45
+   :header-rows: 1
+
+   * - Run
+     - Failures of 1,000
+   * - unmasked, 3-bit step only
+     - 371
+   * - mask-assisted, mask step only
+     - 71
+
+The mask-assisted run fails on 0.19 times as many frames as the unmasked run, against the allowed 0.5, so the target is met. The mask rescues 306 of the unmasked failures. Six frames that decode unmasked fail with the mask, and each of them ends on a zero syndrome before the iteration limit, as the miscorrections above do. Frames 0 to 99 of the unmasked run fail exactly as at w = 3.45 in the sweep. The two runs take about 10 minutes on three cores.

@@ -54,7 +54,7 @@ The test command is `make lint elab test mutants mutants-equiv`. It needs Verila
 | `make synth` | synthesis for ASAP7 at the slow corner (not in CI) |
 | `make fer` | the FER target run (not in CI, about 10 minutes) |
 | `make model` | model checks of the defect-map cache protocol with rumur (not in CI), see [doc/protocol_model.rst](doc/protocol_model.rst) |
-| `make mask-fer` | the mask-assisted FER target through the whole block (not in CI) |
+| `make mask-fer` | the mask-assisted FER target through the whole block (not in CI, about 10 minutes on three cores) |
 | `make mask-fer-sweep` | the unmasked sweep over wear that sets the operating point of `make mask-fer` (not in CI) |
 
 ## Measured results
@@ -66,7 +66,7 @@ Each figure names the make target that measured it. The targets are the customer
 | decoder cycles a codeword at 10 iterations, early termination off, back to back | at most 6,547 (300 MB/s) | 5,760, no hazard stall (341 MB/s) | `make test` (`dec_throughput`) |
 | block cycles a codeword, hard jobs back to back, same settings | at most 6,547 | 5,760 | `make test` (`throughput_top`) |
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 71 against 63, 1.13 times | `make fer` |
-| frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | not yet measured at w = 3.45 | `make mask-fer` |
+| frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 71 against 371 at w = 3.45, 0.19 times | `make mask-fer` |
 | worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +67 ps, 227,697 cells, 126 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +193 ps, 207,388 cells, 104 macros | `make synth` |
 
