@@ -24,6 +24,8 @@ FORMAT_FILES = $(sort $(shell find rtl dv -path dv/tests/fixtures -prune -o \
 # TESTS
 TEST_LIST ?= dv/tests.list
 TEST_TIMEOUT ?= 300
+# A cold Verilator build of the top-level testbench takes several minutes.
+BUILD_TIMEOUT ?= 1800
 # Testbench warnings do not stop a test build, because make lint holds the shipped RTL to -Wall.
 VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
   -Wno-fatal
@@ -114,8 +116,8 @@ $(CODE_POOL): dv/code/encode.py dv/code/ldpc_code.py dv/tests/cases/code_matrix.
 
 test: $(CODE_POOL)
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/test --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --sim-command '$(SIM_COMMAND)' --verilator $(VERILATOR) \
-	  --sim-random-init '$(SIM_RANDOM_INIT)' \
+	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
+	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --verilator-flags '$(VERILATOR_TEST_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)'
 
 # SYNTHESIS
@@ -148,7 +150,7 @@ mutants-equiv:
 coverage: $(CODE_POOL)
 	rm -rf $(BUILD)/coverage/data
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/coverage --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --sim-command '$(SIM_COMMAND)' --simulators verilator \
+	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' --simulators verilator \
 	  --verilator $(VERILATOR) --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' \
 	  --waivers $(WAIVERS) --only '$(ONLY)' --coverage-dir $(BUILD)/coverage/data
 	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/data/*.dat
