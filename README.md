@@ -1,23 +1,31 @@
 # Bisect-LDPC
 
-Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD controller. It decodes 4 KiB codewords of a rate-0.889 QC-LDPC code (Z = 256, 16 x 144 base matrix) with a 256-lane layered offset min-sum decoder, escalating from a hard retry to 2-bit and 3-bit soft reads. It targets ASAP7 at a single 480 MHz clock.
+Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD controller. It decodes 4 KiB codewords of a rate-0.889 QC-LDPC code (Z = 256, 16 x 144 base matrix) with a 256-lane layered offset min-sum decoder, escalating from a hard retry to 2-bit and 3-bit soft reads and a last decode that erases the codeword's learned stuck cells. It targets ASAP7 at a single 480 MHz clock.
 
 ```
-            APB4                sense req             sense data (AXI4-Stream)
-             |                     ^                        |
-     +-------v------+  jobs  +-----+----------+  arm/done +--v----------+
-     | bs_apb_regs  |<------>|bs_job_scheduler|<--------->| bs_sense_rx |
-     +--+-------+---+        +--+---------+---+           +------+------+
-        | cfg   | matrix        | dispatch | drain               | H S1 S2 D
-        v       v               v          v                     v
-     +--+-------+---------+  +--+----------+-----+    +----------+-----+
-     |  bs_ldpc_decoder   |  | bs_output_formatter|   | bs_slot_buffer |
-     |  bs_llr_mapper     |  | CRC-32, status     |   | 3 slots x 6    |
-     +---------+----------+  +---------+----------+   | planes         |
-               ^  H S1 S2 M in, X out   | X          +--------+-------+
-               +-----------------------+--------------------+
+        APB4             sense req          sense data (AXI4-Stream)
+         |                   ^                     |
+  +------v------+ jobs  +----+-------------+  arm  +----v--------+
+  | bs_apb_regs |<----->| bs_job_scheduler |<----->| bs_sense_rx |
+  +--+-------+--+       +--+-----+----+--+-+  done +------+------+
+     | cfg   | matrix      |     |    |  |                | H S1 S2 D
+     v       v     dispatch|  drain   |  | learn          v
+  +--+-------+------+      |     |    |  |        +----------------+
+  | bs_ldpc_decoder |<-----+     |    |  |        | bs_slot_buffer |
+  | bs_llr_mapper   |<--- H S1 S2 M, X ---------->| 3 slots x 6    |
+  +-----------------+            |    |  |        | planes         |
+                                 v    |  |        +---+------+-----+
+  +---------------------+<-- X -------|--|------------+      |
+  | bs_output_formatter |             |  |   M plane  |      | H S1 S2 D X
+  | CRC-32, status      |      lookup |  |  +---------+      v
+  +----------+----------+             v  |  |      +------------------+
+             |                +----------+--+---+  | bs_stuck_learner |
+             v                | bs_defect_cache  |<-+ entry access    |
+        data out              | mask expander    |  +------------------+
+     (AXI4-Stream)            +--------+---------+
+                                       | AXI4 master
                                        v
-                              data out (AXI4-Stream)
+                               DRAM defect table
 ```
 
 ## Features
@@ -25,10 +33,10 @@ Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD control
 - APB4 register block with matrix load and validated commit, LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
 - Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, escalation from hard retry to 2-bit and 3-bit soft and the mask-assisted step, defect lookups and prefetches, and the hand-off of cleanly decoded jobs to the learner.
 - Sense receiver with read-disagreement plane, erased-page detection, and truncation, overrun, timeout and identifier checks.
-- Layered offset min-sum decoder, one circulant per cycle across 256 lanes, with compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
+- Layered self-corrected offset min-sum decoder, one circulant per cycle across 256 lanes, with companded channel values, compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
 - Output formatter with the outer CRC-32 check and a status beat per job.
-- Defect-map cache of 4 ways by 16 sets with an AXI4 master to the DRAM table, entry checks, write-back and the mask expander.
-- Stuck-cell learner that updates a codeword's defect entry from its reads and its decoded word.
+- Defect-map cache of 4 ways by 16 sets with eight outstanding DRAM reads, an AXI4 master to the DRAM table, CRC-16 and entry checks, lookups that join fills and write-backs, write-back and the mask expander.
+- Stuck-cell learner that updates a codeword's defect entry from its reads and its decoded word, with the 64-slot overflow order and an atomic commit through the cache.
 
 The list of what is missing or failing is in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -37,6 +45,9 @@ The list of what is missing or failing is in [doc/known_issues.rst](doc/known_is
 - [doc/specification.rst](doc/specification.rst): behaviour, formats and the decoder's arithmetic
 - [doc/interface.rst](doc/interface.rst): ports, registers, packets and what happens when requests meet
 - [doc/design_review.rst](doc/design_review.rst): faults found in the plan and the tests that cover them
+- [doc/protocol_model.rst](doc/protocol_model.rst): the model checks of the defect-map cache protocol
+- [doc/channel_model.rst](doc/channel_model.rst): the channel model, the FER studies and the operating points
+- [doc/test_plan.rst](doc/test_plan.rst): testbenches, tests and their purposes
 - [doc/known_issues.rst](doc/known_issues.rst)
 - [sw/bs_ldpc_regs.h](sw/bs_ldpc_regs.h): register header for firmware
 
