@@ -19,7 +19,6 @@ Features not yet built
 Failing tests
 -------------
 
-- ``flow_timeout_edges`` (xfail): before the first beat of a read, the block times the read out after ``SENSE_TIMEOUT`` - 1 idle cycles, one cycle early. In mid-packet the timer is exact.
 - ``regs_meet_take_submit``, ``regs_meet_push_pop`` and ``regs_meet_locked_idle`` (xfail): a ``JOB_SUBMIT`` to a queue that a take has just left with room, a ``CPL_POP`` of an entry pushed in the cycle before, and a locked write in the first cycle ``STATUS.BUSY`` reads as clear are all refused for one more cycle. ``STAT_CLEAR`` and the W1C clears act on the same cycle as the registers show it. Either the block judges these writes in their setup phase, or the interface note should say that a transfer meets an event in its setup cycle.
 
 Verification weaknesses

@@ -73,6 +73,7 @@ module bs_sense_rx
   logic       [NUM_SLOTS-1:0][       GEN_W-1:0] gen_q;
   read_mode_e [NUM_SLOTS-1:0]                   mode_q;
   logic       [NUM_SLOTS-1:0][   TIMEOUT_W-1:0] timer_q;
+  logic       [NUM_SLOTS-1:0]                   arm_hold_q;  // first cycle after the arm
   logic       [NUM_SLOTS-1:0][ZERO_COUNT_W-1:0] zero_count_q;
   logic       [NUM_SLOTS-1:0]                   pending_q;  // read ended, not yet reported
   status_e    [NUM_SLOTS-1:0]                   end_status_q;
@@ -247,13 +248,28 @@ module bs_sense_rx
   end
 
   // TIMERS
+  // A beat reaches the timer one cycle after its handshake, through the input register. The arm
+  // clears the timer again in the next cycle, so that the wait for the first beat is counted from
+  // the same point as the wait between beats.
   logic [NUM_SLOTS-1:0] beat_hits;
+  logic [NUM_SLOTS-1:0] timer_clear;
 
   always_comb begin
     for (int index = 0; index < NUM_SLOTS; index++) begin
       beat_hits[index] = beat_taken && beat_slot == SLOT_W'(index) &&
           (packet_start || packet_q == PKT_ACCEPT || packet_q == PKT_OVERRUN);
-      timeout[index] = armed_q[index] && timer_q[index] == timer_limit_q && !beat_hits[index];
+      timer_clear[index] = beat_hits[index] || arm_hold_q[index];
+      timeout[index] = armed_q[index] && timer_q[index] == timer_limit_q && !timer_clear[index];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arm_hold_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_SLOTS; index++) begin
+        arm_hold_q[index] <= rx.arm_valid && rx.arm_slot == SLOT_W'(index);
+      end
     end
   end
 
@@ -322,7 +338,7 @@ module bs_sense_rx
           if (read_end[index]) begin
             armed_q[index] <= 1'b0;
           end
-          if (beat_hits[index]) begin
+          if (timer_clear[index]) begin
             timer_q[index] <= '0;
           end else if (armed_q[index]) begin
             timer_q[index] <= timer_q[index] + 1'b1;

@@ -23,6 +23,7 @@ bind bs_sense_rx bs_sense_rx_checker #(
     .pending     (pending_q),
     .timer       (timer_q),
     .timer_limit (timer_limit_q),
+    .timeout     (timeout),
     .dropping    (packet_q == PKT_DROP || packet_q == PKT_OVERRUN),
     .in_advance  (in_advance),
     .word_push   (word_push),

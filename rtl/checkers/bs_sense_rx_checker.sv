@@ -26,6 +26,7 @@ module bs_sense_rx_checker
     input logic [  NUM_SLOTS-1:0]                pending,
     input logic [  NUM_SLOTS-1:0][TIMEOUT_W-1:0] timer,
     input logic [  TIMEOUT_W-1:0]                timer_limit,
+    input logic [  NUM_SLOTS-1:0]                timeout,
     input logic                                  dropping,     // packet state drops every beat
     input logic                                  in_advance,
     input logic                                  word_push,
@@ -134,6 +135,26 @@ module bs_sense_rx_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         armed[index] |-> timer[index] <= timer_limit)
     else $error("timer of slot %0d ran past its limit", index);
+  end
+
+  // No read times out before SENSE_TIMEOUT cycles have passed since its arm, whatever the stream.
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_arm_wait
+    logic [TIMEOUT_W-1:0] since_arm_q;  // cycles after the arm cycle, saturating
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        since_arm_q <= '1;
+      end else if (arm_valid && arm_slot == SLOT_W'(index)) begin
+        since_arm_q <= '0;
+      end else if (since_arm_q != '1) begin
+        since_arm_q <= since_arm_q + 1'b1;
+      end
+    end
+
+    no_early_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timeout[index] |-> since_arm_q > timer_limit)
+    else $error("slot %0d timed out %0d cycles after its arm", index, $sampled(since_arm_q));
   end
 
   // QUEUES
