@@ -158,6 +158,8 @@ A read that ends with ``pslverr`` returns zero. Reads never have side effects, a
 
 The block is busy while the job queue holds a job or any slot holds a job. Registers marked locked can be written only while the block is not busy, which keeps the configuration of every job constant from submit to completion.
 
+A transfer is judged on the state of the block in its setup cycle, and a read returns the registers as they were in that cycle. An event in an earlier cycle is seen, and an event in the setup cycle itself is not. This holds for reads and writes alike, including every refusal above.
+
 .. list-table::
    :header-rows: 1
    :widths: 10 20 10 8 52
@@ -287,7 +289,7 @@ The block is busy while the job queue holds a job or any slot holds a job. Regis
 
 ``DEFECT_SIZE`` values above 20 and the table entry -8 are stored as written. They are reserved, and the tables of the channel model never use -8.
 
-``IRQ_STATUS`` bits 1 to 3 are sticky and cleared by writing one. An event in the same cycle as a clear of its bit leaves the bit set. ``MATRIX_ERROR`` is set when a matrix check fails. ``SENSE_ERROR`` is set when a read ends truncated, overrun or timed out, or a sense packet is dropped for its identifier. ``DEFECT_ERROR`` is set when a defect entry is dropped, DRAM answers an error, or a learner write-back fails. ``irq`` is high while any ``IRQ_STATUS`` bit and its enable are both set.
+``IRQ_STATUS`` bits 1 to 3 are sticky and cleared by writing one. An event in the last cycle of a clear of its bit leaves the bit set. ``MATRIX_ERROR`` is set when a matrix check fails. ``SENSE_ERROR`` is set when a read ends truncated, overrun or timed out, or a sense packet is dropped for its identifier. ``DEFECT_ERROR`` is set when a defect entry is dropped, DRAM answers an error, or a learner write-back fails. ``irq`` is high while any ``IRQ_STATUS`` bit and its enable are both set.
 
 Statistics
 ~~~~~~~~~~
@@ -575,9 +577,9 @@ Requests that meet
      - ``pslverr``, job not queued
    * - ``CPL_POP`` with the completion queue empty
      - ``pslverr``, nothing changes
-   * - completion pushed and ``CPL_POP`` in the same cycle
+   * - completion pushed in the last cycle of a ``CPL_POP``
      - both take effect, the entry popped is the oldest one before the push
-   * - job taken from the queue and ``JOB_SUBMIT`` in the same cycle
+   * - job taken from the queue in the setup cycle of a ``JOB_SUBMIT``
      - the take happens, and the submit is judged on the level before the take, so a full queue refuses it
    * - matrix write or ``MATRIX_COMMIT`` while a job is queued or in a slot
      - ``pslverr``, write ignored

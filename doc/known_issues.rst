@@ -16,11 +16,6 @@ Features not yet built
 - The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
 - The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
 
-Failing tests
--------------
-
-- ``regs_meet_take_submit``, ``regs_meet_push_pop`` and ``regs_meet_locked_idle`` (xfail): a ``JOB_SUBMIT`` to a queue that a take has just left with room, a ``CPL_POP`` of an entry pushed in the cycle before, and a locked write in the first cycle ``STATUS.BUSY`` reads as clear are all refused for one more cycle. ``STAT_CLEAR`` and the W1C clears act on the same cycle as the registers show it. Either the block judges these writes in their setup phase, or the interface note should say that a transfer meets an event in its setup cycle.
-
 Verification weaknesses
 -----------------------
 

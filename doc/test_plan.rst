@@ -128,7 +128,7 @@ Two more checks run in every top-level test.
 - An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. The monitor follows the scheduler's defect lookups, so a slot after a failed 3-bit decode becomes ready when its live lookup answers MASK_BUILT, and a mask-start read becomes ready once its read has ended and its result has arrived. The end of each test prints how many dispatches and commands were served while another slot waited, because only those test the order.
 - Statistics are compared exactly whenever the block is idle. In the job-flow tests they are also read after every finished job, and each must then lie between the model's count at the newest moment whose jobs in flight have all finished and the model's count now. ``STALL_CYCLES`` is predicted per frame from the hazard timing of the specification. A frame that starts with the decoder idle for 200 cycles runs alone and its prediction is exact. Other frames only give a lower bound.
 
-The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. A read returns the register as it was in its setup cycle, because outputs are driven on the rising edge.
+The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
 
 Deliberate test bugs
 --------------------
@@ -163,6 +163,9 @@ Each fault below was applied to a copy of the tree and never kept. The check tha
    * - the meeting cycle placed one cycle late, so that the transfer in the event's own cycle is judged as one after it
      - ``regs_meet_irq_clear``, ``regs_meet_stat_clear``
      - the outcome of the clear that met the event
+   * - ``JOB_SUBMIT`` judged on a registered copy of the job queue's full flag, one cycle older than the level that ``STATUS`` shows
+     - ``regs_meet_take_submit``
+     - the submit whose setup cycle follows the take, refused
    * - the M021 proof depth back at 2, which leaves its control undecided
      - ``make mutants-equiv``
      - the script, which now fails on a control without a counterexample

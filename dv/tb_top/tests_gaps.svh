@@ -1,10 +1,11 @@
 // PROBES
-// Cycles of the job take and completion push inside the block, and of the end of every APB
-// transfer. The meeting tests sweep a transfer across an event and use them to show that the
-// exact coincidence happened.
+// Cycles of the job take and completion push inside the block, and of the setup phase and the
+// end of every APB transfer. The meeting tests sweep a transfer across an event and use them to
+// show that the exact coincidence happened.
 longint meet_takes[$];
 longint meet_pushes[$];
 longint meet_read_ends[$];
+longint meet_apb_setup[logic [15:0]];
 longint meet_apb_end[logic [15:0]];
 logic   meet_apb_error[logic [15:0]];
 
@@ -15,6 +16,7 @@ always @(posedge clk) begin
     if (dut.job_link.cpl_valid === 1'b1 && dut.job_link.cpl_ready === 1'b1)
       meet_pushes.push_back(cycle);
     if (dut.rx_link.done_valid === 1'b1) meet_read_ends.push_back(cycle);
+    if (psel === 1'b1 && penable === 1'b0) meet_apb_setup[paddr] = cycle;
     if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
       meet_apb_end[paddr]   = cycle;
       meet_apb_error[paddr] = pslverr;
@@ -26,6 +28,7 @@ function automatic void meet_clear_probes();
   meet_takes.delete();
   meet_pushes.delete();
   meet_read_ends.delete();
+  meet_apb_setup.delete();
   meet_apb_end.delete();
   meet_apb_error.delete();
 endfunction
@@ -116,8 +119,13 @@ task automatic test_flow_timeout_edges();
       if (flash.exact_gap_reads != exact_before + 1)
         tb_error($sformatf("gap of %0d cycles after beat %0d was not sent as planned", gap, after));
       if (job.status != ((delta < 0) ? STATUS_OK : STATUS_TIMEOUT))
-        tb_error($sformatf("gap of %0d cycles with SENSE_TIMEOUT %0d after beat %0d: model says %s",
-                           gap, timeout, after, job.status.name()));
+        tb_error($sformatf(
+                 "gap of %0d cycles with SENSE_TIMEOUT %0d after beat %0d: model says %s",
+                 gap,
+                 timeout,
+                 after,
+                 job.status.name()
+                 ));
       $display("timeout edges: gap %0d, SENSE_TIMEOUT %0d, after beat %0d, %s, %0d errors so far",
                gap, timeout, after, job.status.name(), tb_errors);
       check_stats();
@@ -288,14 +296,22 @@ task automatic test_flow_stats_saturate();
     name = stat_e'(n);
     reg_read_ok(ADDR_STAT + 16'(4 * n), value);
     if (bound ? value < 32'(expected) : value != 32'(expected))
-      tb_error($sformatf("STAT %0d (%s) preloaded to 0x%08h reads 0x%08h after %0d events, expected 0x%08h",
-                         n, name.name(), start, value, model.stat[n], 32'(expected)));
+      tb_error($sformatf(
+               "STAT %0d (%s) preloaded to 0x%08h reads 0x%08h after %0d events, expected 0x%08h",
+               n,
+               name.name(),
+               start,
+               value,
+               model.stat[n],
+               32'(expected)
+               ));
   end
   foreach (model.stat[n]) begin
     if (n != STAT_STALL_CYCLES && n < STAT_DEFECT_BAD && model.stat[n] < 3) begin
       name = stat_e'(n);
       if (n != STAT_CRC_FAILS)
-        tb_error($sformatf("only %0d events of %s, too few to saturate", model.stat[n], name.name()));
+        tb_error($sformatf("only %0d events of %s, too few to saturate", model.stat[n], name.name()
+                 ));
     end
   end
 
@@ -311,11 +327,12 @@ task automatic test_flow_stats_saturate();
 endtask
 
 // MEETING CYCLE
-// An event takes effect at the end of its cycle E. Outputs are driven on the rising edge, so a
-// read returns the register as it was in its setup cycle, and the first read to show the event
-// ends in cycle E + 2. A first sweep of reads finds E relative to the probe inside the block, and
-// a second sweep of the transfer under test is judged against it, so that every expectation rests
-// on what the registers show.
+// An event takes effect at the end of its cycle E. A transfer is judged on the state in its setup
+// cycle, so the last read to show the old state has its setup phase in cycle E. A first sweep of
+// reads finds E relative to the probe inside the block, and a second sweep of the transfer under
+// test is judged against it, so that every expectation rests on what the registers show. Both
+// sweeps name a transfer by its setup cycle. STAT_CLEAR and the W1C clear act at the end of their
+// transfer and are named by its last cycle instead.
 typedef struct {
   bit     seen_old;
   bit     seen_new;
@@ -340,10 +357,14 @@ function automatic longint meet_event_offset(meet_calibration_t calibration, str
     return 0;
   end
   if (calibration.first_new != calibration.last_old + 1)
-    tb_error($sformatf("%s: reads show the old state up to %0d and the new from %0d", what,
-                       calibration.last_old, calibration.first_new));
-  $display("%s: event at probe %0d", what, calibration.last_old - 1);
-  return calibration.last_old - 1;
+    tb_error($sformatf(
+             "%s: reads show the old state up to %0d and the new from %0d",
+             what,
+             calibration.last_old,
+             calibration.first_new
+             ));
+  $display("%s: event at probe %0d", what, calibration.last_old);
+  return calibration.last_old;
 endfunction
 
 // TAKE MEETS SUBMIT
@@ -384,7 +405,8 @@ task automatic meet_take_trial(input int unsigned queued, input int unsigned off
   join
   meet_wait_event(meet_takes, 500, take);
   if (take < 0) tb_error("no job was taken after the flush ended");
-  relative = meet_apb_end[read_level ? ADDR_STATUS : ADDR_JOB_SUBMIT] - take;
+  if (read_level) relative = meet_apb_setup[ADDR_STATUS] - take;
+  else relative = meet_apb_setup[ADDR_JOB_SUBMIT] - take;
 endtask
 
 task automatic regs_test_meet_take_submit();
@@ -408,8 +430,14 @@ task automatic regs_test_meet_take_submit();
       expect_error = full && relative <= at;
       hits += (relative == at);
       if (result !== expect_error)
-        tb_error($sformatf("submit at take %0d, take at %0d, %0d queued: pslverr %b, expected %b",
-                           relative, at, queued, result, expect_error));
+        tb_error($sformatf(
+                 "submit at take %0d, take at %0d, %0d queued: pslverr %b, expected %b",
+                 relative,
+                 at,
+                 queued,
+                 result,
+                 expect_error
+                 ));
     end
     meet_expect_coincidence($sformatf("submit meets take with %0d queued", queued), hits);
   end
@@ -420,10 +448,10 @@ task automatic regs_test_meet_take_submit();
 endtask
 
 // Holds a status-only job's beat, then releases it while a transfer is swept across its push.
-// Returns the transfer's end relative to the push probe.
+// Returns the transfer's setup cycle and last cycle relative to the push probe.
 task automatic meet_push_trial(input int unsigned offset, input logic [15:0] addr, input bit write,
                                input logic [31:0] data, output longint relative,
-                               output logic [31:0] value, output logic err);
+                               output longint ended, output logic [31:0] value, output logic err);
   logic [29:0] key;
   longint      push;
   meet_truncated_job(key);
@@ -441,7 +469,8 @@ task automatic meet_push_trial(input int unsigned offset, input logic [15:0] add
   join
   meet_wait_event(meet_pushes, 200, push);
   if (push < 0) tb_error("no completion was pushed");
-  relative = meet_apb_end[addr] - push;
+  relative = meet_apb_setup[addr] - push;
+  ended = meet_apb_end[addr] - push;
 endtask
 
 // PUSH MEETS POP
@@ -453,6 +482,7 @@ task automatic regs_test_meet_push_pop();
   logic [31:0] head;
   logic        err;
   longint      relative;
+  longint      ended;
   meet_begin();
   for (int queued = 0; queued < 2; queued++) begin
     int unsigned       hits = 0;
@@ -467,21 +497,30 @@ task automatic regs_test_meet_push_pop();
           wait_idle();
         end
         if (pass == 0) begin
-          meet_push_trial(offset, ADDR_STATUS, 1'b0, 0, relative, value, err);
+          meet_push_trial(offset, ADDR_STATUS, 1'b0, 0, relative, ended, value, err);
           meet_note_read(calibration, relative, value[20:16] != queued);
           wait_idle();
           continue;
         end
-        meet_push_trial(offset, ADDR_CPL_POP, 1'b1, 32'h1, relative, value, err);
+        meet_push_trial(offset, ADDR_CPL_POP, 1'b1, 32'h1, relative, ended, value, err);
         expect_error = queued == 0 && relative <= at;
         hits += (relative == at);
         if (err !== expect_error)
-          tb_error($sformatf("CPL_POP at push %0d, push at %0d, %0d queued: pslverr %b, expected %b",
-                             relative, at, queued, err, expect_error));
+          tb_error($sformatf(
+                   "CPL_POP at push %0d, push at %0d, %0d queued: pslverr %b, expected %b",
+                   relative,
+                   at,
+                   queued,
+                   err,
+                   expect_error
+                   ));
         reg_read_ok(ADDR_STATUS, value);
         if (value[20:16] != model.cpl_expected.size())
-          tb_error($sformatf("CPL_LEVEL %0d after the meeting, expected %0d", value[20:16],
-                             model.cpl_expected.size()));
+          tb_error($sformatf(
+                   "CPL_LEVEL %0d after the meeting, expected %0d",
+                   value[20:16],
+                   model.cpl_expected.size()
+                   ));
         if (model.cpl_expected.size() != 0) reg_read_ok(ADDR_CPL_HEAD, head);
       end
       if (pass == 0) at = meet_event_offset(calibration, $sformatf("push with %0d queued", queued));
@@ -498,6 +537,7 @@ task automatic regs_test_meet_stat_clear();
   logic [31:0]       value;
   logic              err;
   longint            relative;
+  longint            ended;
   longint            at;
   int unsigned       hits = 0;
   meet_calibration_t calibration = '{default: 0};
@@ -506,17 +546,20 @@ task automatic regs_test_meet_stat_clear();
     for (int offset = 0; offset < 10; offset++) begin
       reg_write_ok(ADDR_STAT_CLEAR, 32'h1);
       if (pass == 0) begin
-        meet_push_trial(offset, ADDR_STAT + 16'(4 * STAT_JOBS_DONE), 1'b0, 0, relative, value, err);
+        meet_push_trial(offset, ADDR_STAT + 16'(4 * STAT_JOBS_DONE), 1'b0, 0, relative, ended,
+                        value, err);
         $display("meet: JOBS_DONE read at push %0d gives %0d", relative, value);
         meet_note_read(calibration, relative, value != 0);
       end else begin
-        meet_push_trial(offset, ADDR_STAT_CLEAR, 1'b1, 32'h1, relative, value, err);
+        meet_push_trial(offset, ADDR_STAT_CLEAR, 1'b1, 32'h1, relative, ended, value, err);
         reg_read_ok(ADDR_STAT + 16'(4 * STAT_JOBS_DONE), value);
-        $display("meet: STAT_CLEAR at push %0d leaves JOBS_DONE %0d", relative, value);
-        hits += (relative == at);
-        if (value != ((relative < at) ? 1 : 0))
-          tb_error($sformatf("JOBS_DONE is %0d with STAT_CLEAR at push %0d, count at %0d", value,
-                             relative, at));
+        $display("meet: STAT_CLEAR ending at push %0d leaves JOBS_DONE %0d", ended, value);
+        hits += (ended == at);
+        if (value != ((ended < at) ? 1 : 0))
+          tb_error(
+              $sformatf(
+              "JOBS_DONE is %0d with STAT_CLEAR ending at push %0d, count at %0d", value, ended, at
+              ));
       end
       wait_idle();
       pop_all();
@@ -530,15 +573,17 @@ endtask
 // INTERRUPT EVENT MEETS ITS CLEAR
 // The end of a truncated read sets SENSE_ERROR. A W1C clear in the same cycle leaves it set.
 task automatic meet_irq_trial(input int unsigned offset, input bit read_status,
-                              output longint relative, output logic [31:0] value);
+                              output longint relative, output longint ended,
+                              output logic [31:0] value);
   logic [29:0] key;
   logic        err;
   longint      read_end;
   reg_write_ok(ADDR_IRQ_STATUS, 32'h4);
   meet_truncated_job(key);
-  for (int n = 0; n < 100_000 && !(s_sense_tvalid === 1'b1 && s_sense_tready === 1'b1 &&
-                                   s_sense_tlast === 1'b1); n++)
+  for (int n = 0; n < 100_000; n++) begin
+    if (s_sense_tvalid === 1'b1 && s_sense_tready === 1'b1 && s_sense_tlast === 1'b1) break;
     @(posedge clk);
+  end
   meet_clear_probes();
   lock_apb();
   wait_cycles(offset);
@@ -547,10 +592,11 @@ task automatic meet_irq_trial(input int unsigned offset, input bit read_status,
   apb_lock = 1'b0;
   meet_wait_event(meet_read_ends, 200, read_end);
   if (read_end < 0) tb_error("the truncated read never ended");
-  relative = meet_apb_end[ADDR_IRQ_STATUS] - read_end;
+  relative = meet_apb_setup[ADDR_IRQ_STATUS] - read_end;
+  ended = meet_apb_end[ADDR_IRQ_STATUS] - read_end;
   if (!read_status) reg_read_ok(ADDR_IRQ_STATUS, value);
   $display("meet: IRQ_STATUS %s at read end %0d gives SENSE_ERROR %0d",
-           read_status ? "read" : "cleared", relative, value[2]);
+           read_status ? "read" : "cleared", read_status ? relative : ended, value[2]);
   wait_idle();
   pop_all();
 endtask
@@ -558,21 +604,26 @@ endtask
 task automatic regs_test_meet_irq_clear();
   logic [31:0]       value;
   longint            relative;
+  longint            ended;
   longint            at;
   int unsigned       hits = 0;
   meet_calibration_t calibration = '{default: 0};
   meet_begin();
   for (int offset = 0; offset < 14; offset++) begin
-    meet_irq_trial(offset, 1'b1, relative, value);
+    meet_irq_trial(offset, 1'b1, relative, ended, value);
     meet_note_read(calibration, relative, value[2]);
   end
   at = meet_event_offset(calibration, "SENSE_ERROR event");
   for (int offset = 0; offset < 14; offset++) begin
-    meet_irq_trial(offset, 1'b0, relative, value);
-    hits += (relative == at);
-    if (value[2] != (relative <= at))
-      tb_error($sformatf("SENSE_ERROR is %0d with its clear at read end %0d, event at %0d",
-                         value[2], relative, at));
+    meet_irq_trial(offset, 1'b0, relative, ended, value);
+    hits += (ended == at);
+    if (value[2] != (ended <= at))
+      tb_error($sformatf(
+               "SENSE_ERROR is %0d with its clear ending at read end %0d, event at %0d",
+               value[2],
+               ended,
+               at
+               ));
   end
   meet_expect_coincidence("SENSE_ERROR event meets its clear", hits);
   meet_end();
@@ -587,6 +638,7 @@ task automatic regs_test_meet_locked_idle();
   logic [31:0]       threshold;
   logic              err;
   longint            relative;
+  longint            ended;
   longint            at;
   int unsigned       hits = 0;
   meet_calibration_t calibration = '{default: 0};
@@ -595,17 +647,19 @@ task automatic regs_test_meet_locked_idle();
     for (int offset = 0; offset < 10; offset++) begin
       reg_read_ok(ADDR_ERASED_THRESHOLD, threshold);
       if (pass == 0) begin
-        meet_push_trial(offset, ADDR_STATUS, 1'b0, 0, relative, value, err);
+        meet_push_trial(offset, ADDR_STATUS, 1'b0, 0, relative, ended, value, err);
         meet_note_read(calibration, relative, !value[2]);
       end else begin
-        meet_push_trial(offset, ADDR_ERASED_THRESHOLD, 1'b1, threshold + 1, relative, value, err);
+        meet_push_trial(offset, ADDR_ERASED_THRESHOLD, 1'b1, threshold + 1, relative, ended, value,
+                        err);
         hits += (relative == at);
         if (err !== (relative <= at))
-          tb_error($sformatf("locked write at push %0d, idle after %0d: pslverr %b", relative, at,
-                             err));
+          tb_error($sformatf(
+                   "locked write at push %0d, idle after %0d: pslverr %b", relative, at, err));
         reg_read_ok(ADDR_ERASED_THRESHOLD, value);
         if (value != (err ? threshold : threshold + 1))
-          tb_error($sformatf("ERASED_THRESHOLD reads %0d after a write with pslverr %b", value, err));
+          tb_error($sformatf("ERASED_THRESHOLD reads %0d after a write with pslverr %b", value, err
+                   ));
       end
       wait_idle();
       pop_all();
