@@ -3,65 +3,44 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a known weakness, with its reason. Work may land with these, but a release has every feature and no known data corruption or hang.
 
-Features not yet built
-----------------------
-
-- The defect-map cache, the mask expander and the AXI4 master are not built. The DRAM port is held idle, and every defect lookup behaves as if the codeword had no entry, so the mask step never applies a mask.
-- The stuck-cell learner is not built. The learn enable of a job is accepted and has no effect, and the learned flag of every completion is zero.
-- The mask-assisted FER target (32 learned stuck cells) and the rule that a defect-map hit adds no cycle cannot be measured until the two units above exist.
-- The make targets formal and pnr are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
-
-Failing tests
--------------
-
-- ``flow_timeout_edges`` (xfail): before the first beat of a read, the block times the read out after ``SENSE_TIMEOUT`` - 1 idle cycles, one cycle early. In mid-packet the timer is exact.
-- ``regs_meet_take_submit``, ``regs_meet_push_pop`` and ``regs_meet_locked_idle`` (xfail): a ``JOB_SUBMIT`` to a queue that a take has just left with room, a ``CPL_POP`` of an entry pushed in the cycle before, and a locked write in the first cycle ``STATUS.BUSY`` reads as clear are all refused for one more cycle. ``STAT_CLEAR`` and the W1C clears act on the same cycle as the registers show it. Either the block judges these writes in their setup phase, or the interface note should say that a transfer meets an event in its setup cycle.
 Missed targets
 --------------
 
-- FER against floating-point BP (``make fer``): on 1,000 fixed-seed TLC middle-page frames with 3-bit reads at 20 iterations, the RTL fails 686 frames and the floating-point sum-product reference fails 63, which is 10.9 times against the required 1.5 times. The RTL matches the bit-exact model frame by frame, so the miss lies in the specified arithmetic. The operating point sits on a very steep waterfall, where a small gap to floating-point BP is worth many times the failures. A floating-point layered offset min-sum already fails 88 of these frames (1.4 times), which leaves almost nothing for quantization. Two attempts were made within the customer's formats. The first chose the table scale and the offset (the figure above). The second tried other tables, a channel LSB worth two APP LSBs, companded channel values and an offset that never zeroes a nonzero magnitude. Its best table for today's arithmetic gives 488 failures (7.7 times) in the bit-exact model and is not applied yet. Its best variant (companded channel values with the offset floor) gives 132 failures (2.1 times) and needs a change of the specified arithmetic. The channel model note gives every figure. Meeting the target needs wider formats than the customer fixed, which needs the customer's agreement.
+- Whole-block timing: synthesis of ``bs_ldpc_top`` at 480 MHz at the slow corner (``make synth SYNTH_TOP=bs_ldpc_top``) gives a worst setup slack of -356 ps before layout, all on one path family in the defect-map cache's tag stage, from the address stage register through the set decode, the tag and miss-register compares and the hit, join, miss or hold decision to the write enables of the line tags. The cache alone met 480 MHz with +6 ps before the join and write-back rules were added. This is the first attempt at the whole block with the cache and the learner. The tag stage must be split in the RTL, for example by reading and comparing the set one stage earlier and bypassing the decisions of the previous cycle.
 
+Features not yet built
+----------------------
 
-No test of the list is marked as a known failure.
-
-
-- The make targets formal, pnr and model are not built and fail when called. Coverage runs (``make coverage``) but is not yet part of CI. Its one run gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well as the RTL, with no exclusion yet, against the required 90% of the RTL.
+- The make targets formal and pnr are not built and fail when called. Layout has not been run.
+- Coverage runs (``make coverage``) but is not part of CI, and it was not run on this design. Its last run, before the defect-map cache and the learner, gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well, against the required 90% of the RTL.
 
 Verification weaknesses
 -----------------------
 
-- The team's matrix stalls the decoder only at a frame switch after an early end, because layers that share a column are at least three apart in its schedule. Only ``dec_hazard`` and ``dec_shapes``, which reorder the matrix, exercise the scoreboard within a frame.
-- The decoder takes a second frame while one runs, so with three slots a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one. The formatter half is contested in ``flow_order_contested``, and hardly at all in the random tests. No test makes two slots ask the formatter in the same cycle, so the lowest-slot rule is unchecked. The monitor does not check the learner's order.
-- ``STALL_CYCLES`` is exact only for frames that start with the decoder idle. Back-to-back frames, whose stalls depend on the frame switch, give only a lower bound. On the team's matrix such frames do stall at the switch.
-- Statistic saturation is tested by preloading the counters inside the register block, because reaching 2^32-1 by events would take hours. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
-- The DRAM slave model's read and write paths have not been exercised, because the port is idle.
-- The team's matrix never stalls the decoder, because layers that share a column are at least three apart in its schedule. Only ``dec_hazard`` and ``dec_shapes``, which reorder the matrix, exercise the scoreboard.
-- The three frames of ``dec_flip`` come from an offline seed search on the all-zero codeword. If the matrix image changes, the test fails and the search must be repeated.
-- The top-level testbench does not check that ready slots reach the decoder in ready order or that the formatter serves slots in request order. ``STALL_CYCLES`` is measured but never predicted, and statistics are compared only when the block is idle.
-- The flash model keeps 64 cycles clear on each side of the sense timeout, so an off-by-one in the timer would not be caught.
-- The same-cycle rules of the interface note (a take meeting a submit, a push meeting a pop) are reached only by chance, and statistic saturation is not tested.
-- Hit and miss counts depend on cache timing, so ``DEFECT_HITS`` is checked only within bounds, and exactly only in ``defect_hit``. A prefetch that the block drops when it should not is therefore caught only through the read counts of the directed tests.
-- The defect-bad flag of a job that ends before it needs its lookup result is accepted either way, because the specification does not say whether a result that arrives before the status beat is taken.
-- The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends) are reached by choice of latencies, not forced at the cycle, and the tests cannot see whether the exact cycle was hit.
-- The APB master's tasks that start a transfer in the first cycle after reset wait for that reset to end. If another process holds the bus when reset comes, they miss it and only the cycle watchdog ends the test, so every caller must take the harness's bus lock first.
-- Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
-- The defect-map cache testbench and its transaction model were written by the cache's designer, so a misreading of the specification shared by both would pass. Its random test accepts either the entry before or after a concurrent learner commit, and MASK_BAD for any lookup while error responses are injected, so it checks those results loosely.
-
-- The top-level learner model (``dv/model/bs_ref_learner_pkg.sv``) and the learner's unit model were written apart, but both by reading the same specification, so a rule misread the same way in both would pass.
-- In ``learn_two_jobs`` the learner's commits keep the promoted set, so the mask of an overlapping expansion is the same whether it sees the old entry or the new one. An expander that mixed old and new slots with the same promoted positions would pass.
-- ``learn_set_race`` reaches a same-set fill close to a learner write-back by timing, and only reports how often it did. It cannot tell whether a prefetch met the learner's pinned line at the very cycle of the lookup.
-- The learner's reference model was written by the learner's designer, from the specification but not independently of the RTL, so a rule misread in both would pass. Its reading of "dropped when its age reaches ``AGE_LIMIT``" is an age at or above the limit after the increment, which also drops slots loaded with an age above a lowered limit.
-- The learner testbench plays the cache from the interface definition alone, before the cache exists. The learner takes an answer only after the cycle of its accepted lookup, and its checker flags an earlier one, so the two units must agree on that when they meet.
+- The directed tests T1 to T6 of the protocol model note have top-level tests (``defect_generation_wrap``, ``defect_reset``, ``defect_prefetch_no_wait``, ``defect_learner_bad_fill``, ``defect_fill_vs_hits``, ``defect_stale_lookup``). T7 to T12, the joins of fills and write-backs, the failed write-back with joined owners and the commit against a waiting owner, have no top-level test. The cache testbench covers joins of fills and write-backs (``cache_pending``, ``cache_race``, ``cache_wb_error``, ``cache_wb_pinned``).
+- A learner commit through an entry that two keys share (DM1 of the design review) has no directed test.
+- The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model has one slot and never replaces a line, so a line left unpinned for waiting owners is found only by the pipeline model. Liveness is checked as reachability, not as freedom from starvation.
+- Hit and miss counts depend on cache timing, so ``DEFECT_HITS`` is checked only within bounds, and exactly only in ``defect_hit``. A prefetch that the block drops when it should not is caught only through the read counts of the directed tests.
+- The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends, a learner lookup racing a prefetch into its set in ``learn_set_race``) are reached by choice of latencies, not forced at the cycle.
+- ``defect_eight_reads`` fills the eight miss-status registers with prefetches only, not with a mix of prefetches and lookups.
+- In ``learn_two_jobs`` the learner's commits keep the promoted set, so an expander that mixed old and new slots with the same promoted positions would pass.
+- The cache testbench and its transaction model, and the learner testbench and its model, were each written by the unit's designer. The top-level defect and learner models were written apart from the RTL, but from the same specification text, so a rule misread the same way everywhere would pass.
+- The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one. No test makes two slots ask the formatter in the same cycle, so the lowest-slot rule is unchecked. The monitor does not check the learner's order.
+- ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Back-to-back frames give only a lower bound. The team's matrix stalls the decoder only at a frame switch after an early end, so only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
+- Statistic saturation is tested by preloading the counters inside the register block. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
+- ``dec_flip`` searches its frames when it runs, over 2-bit reads with the default tables and offset 0 only.
+- Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. Its control is refuted on the miter's internal assertion, not at an output port. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
 
 Design weaknesses
 -----------------
 
-- Layout has not been run. After synthesis the whole block meets 480 MHz at the slow corner with only 67 ps of raw slack (153 ps by the synthesis tool's layout estimate), and small figures move between runs because the tool trades spare time for area. The decoder alone has 193 ps of raw slack and 270 ps by the layout estimate, since the coarse select of its rotators is decoded a stage earlier. Its latest path now runs from the last front-end stage into the check node.
-
-- At the FER operating point the decoder ends 6 of 1,000 frames (seed 7002, and 6 of seed 7001) with success on a codeword other than the one sent, where the floating-point rules of the study end none so. The CRC-32 check catches such a frame and the job moves to its next step. The cause in the fixed-point arithmetic has not been found.
+- At the FER operating point the decoder ends 6 of 1,000 frames (seeds 7001 and 7002 alike) with success on a codeword other than the one sent, where the floating-point rules of the study end none so. The mask-assisted sweep shows such frames even at low wear (3 of 100 at w = 3.25). The CRC-32 check catches every one and the job moves to its next step, so no wrong data is sent, but the cause in the fixed-point arithmetic has not been found.
 - Only the TLC middle-page 3-bit table was measured under the companded channel entry. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run.
-- The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
-- A slot sends its defect lookup only after the result of the slot's previous lookup, even a stale one. A job that takes a slot just left by a job whose fill is still in flight therefore waits for that fill before its own lookup goes out.
+- A corrupted defect entry is dropped on every lookup and every learner run abandons it, so its codeword never gets a mask again, and a flipped valid bit makes an entry silently absent (DM9).
+- A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked (DM10).
+- The cache's stages judge a slot's live bit on the previous cycle, so a lookup that has just gone stale can still count a hit or a miss, or issue a read, in its last cycle. The expander judges its writes on the current cycle.
+- The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, serves waiting lookups lowest slot first rather than oldest first, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
+- The learner holds its lists in about 7,000 flops, and the merge shift fans out to about 2,700 of them. It assumes Z = 256 when it forms positions, so a reduced-Z build for layout or formal does not serve the learner.
 - The ready queue and the completion order take one slot a cycle. A mask step that becomes ready in the cycle a read ends, or a learner run that ends in the cycle a packet ends, enters a cycle later.
+- The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
-- The defect-map cache writes an entry back at about one beat every four cycles, because each beat is read from the line RAM only when the previous one has left. The expander also reads all 17 beats of an absent entry before it reports MASK_NONE.
