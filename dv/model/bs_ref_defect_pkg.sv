@@ -215,7 +215,9 @@ package bs_ref_defect_pkg;
   function automatic mask_result_e mask_result(entry_beats_t beats, bit response_error,
                                                logic [KEY_W-1:0] key, int unsigned promote);
     int unsigned positions[$];
-    case (lookup(beats, response_error, key))
+    case (lookup(
+        beats, response_error, key
+    ))
       LOOKUP_BAD:    return RESULT_BAD;
       LOOKUP_ABSENT: return RESULT_NONE;
       default: begin

@@ -4,9 +4,8 @@ package bs_ref_stall_pkg;
   // Decoder hazard stalls of one frame that starts while the decoder is idle, by the hazard
   // timing of the specification. Cycles count from the accepted start, whose first edge is at
   // the head of the queue four cycles later.
-  function automatic longint unsigned isolated_frame_stalls(matrix_entry_t image[MAX_EDGES],
-                                                            int unsigned end_pass,
-                                                            int unsigned limit);
+  function automatic longint unsigned isolated_frame_stalls(
+      matrix_entry_t image[MAX_EDGES], int unsigned end_pass, int unsigned limit);
     int unsigned     column[NUM_LAYERS][$];
     int unsigned     layer = 0;
     longint          free_from[NUM_COLS];  // first cycle an edge of the column may issue

@@ -212,13 +212,20 @@ module bs_tb_dram_slave #(
 
   // PROTOCOL CHECKS
   function automatic void check_request(string channel, logic [ID_W-1:0] id,
-                                        logic [ADDR_W-1:0] addr, logic [7:0] len,
-                                        logic [2:0] size, logic [1:0] burst, logic [3:0] cache,
-                                        logic [2:0] prot);
+                                        logic [ADDR_W-1:0] addr, logic [7:0] len, logic [2:0] size,
+                                        logic [1:0] burst, logic [3:0] cache, logic [2:0] prot);
     if (len != 8'(ENTRY_BEATS - 1) || size != 3'(BYTE_SHIFT) || burst != 2'b01 ||
         cache != 4'b0011 || prot != 3'b000)
-      fail($sformatf("%s at 0x%010h len %0d size %0d burst %0d cache %b prot %b", channel, addr,
-                     len, size, burst, cache, prot));
+      fail($sformatf(
+           "%s at 0x%010h len %0d size %0d burst %0d cache %b prot %b",
+           channel,
+           addr,
+           len,
+           size,
+           burst,
+           cache,
+           prot
+           ));
     if (addr % ENTRY_ALIGN != 0)
       fail($sformatf("%s address 0x%010h is not on an entry boundary", channel, addr));
     if ($isunknown({id, addr})) fail($sformatf("%s with unknown ID or address", channel));
@@ -259,8 +266,7 @@ module bs_tb_dram_slave #(
     for (int b = 0; b < ENTRY_BEATS; b++) record.data[b] = (b < w_data.size()) ? w_data[b] : '0;
     record.resp = error ? RESP_SLVERR : RESP_OKAY;
     record.response_cycle = -1;
-    if (!error)
-      foreach (w_data[b]) write_word(aw_addr + ADDR_W'(b << BYTE_SHIFT), w_data[b]);
+    if (!error) foreach (w_data[b]) write_word(aw_addr + ADDR_W'(b << BYTE_SHIFT), w_data[b]);
     write_log.push_back(record);
     response.id = aw_id;
     response.resp = record.resp;
@@ -272,7 +278,8 @@ module bs_tb_dram_slave #(
 
   function automatic void reset_state();
     foreach (reads[i]) begin
-      for (int j = 0; j < reads[i].size(); j++) if (strays_after_reset) strays.push_back(reads[i][j]);
+      for (int j = 0; j < reads[i].size(); j++)
+      if (strays_after_reset) strays.push_back(reads[i][j]);
       reads[i].delete();
     end
     responses.delete();
@@ -330,11 +337,15 @@ module bs_tb_dram_slave #(
 
       // READ ADDRESS
       if (m_axi_arvalid === 1'b1 && m_axi_arready) begin
-        check_request("read", m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize,
-                      m_axi_arburst, m_axi_arcache, m_axi_arprot);
+        check_request("read", m_axi_arid, m_axi_araddr, m_axi_arlen, m_axi_arsize, m_axi_arburst,
+                      m_axi_arcache, m_axi_arprot);
         if (reads[m_axi_arid].size() != 0)
-          fail($sformatf("ARID %0d reused at 0x%010h while its read of 0x%010h is open",
-                         m_axi_arid, m_axi_araddr, reads[m_axi_arid][0].addr));
+          fail($sformatf(
+               "ARID %0d reused at 0x%010h while its read of 0x%010h is open",
+               m_axi_arid,
+               m_axi_araddr,
+               reads[m_axi_arid][0].addr
+               ));
         foreach (strays[i]) if (strays[i].id == m_axi_arid) strays[i].beats = strays[i].sent;
         record.addr = m_axi_araddr;
         record.id = m_axi_arid;
@@ -404,12 +415,13 @@ module bs_tb_dram_slave #(
 
       // WRITE ADDRESS
       if (m_axi_awvalid === 1'b1 && m_axi_awready) begin
-        check_request("write", m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize,
-                      m_axi_awburst, m_axi_awcache, m_axi_awprot);
+        check_request("write", m_axi_awid, m_axi_awaddr, m_axi_awlen, m_axi_awsize, m_axi_awburst,
+                      m_axi_awcache, m_axi_awprot);
         if (m_axi_awid !== '0) fail($sformatf("AWID %0d, expected 0", m_axi_awid));
         if (aw_seen || write_responded)
-          fail($sformatf("write to 0x%010h while the write to 0x%010h is outstanding",
-                         m_axi_awaddr, aw_addr));
+          fail($sformatf(
+               "write to 0x%010h while the write to 0x%010h is outstanding", m_axi_awaddr, aw_addr
+               ));
         aw_seen = 1'b1;
         aw_addr = m_axi_awaddr;
         aw_id = m_axi_awid;
@@ -423,8 +435,8 @@ module bs_tb_dram_slave #(
         if (w_done || write_responded && !aw_seen) begin
           fail("write data of a second write while one is outstanding");
         end else begin
-          if (m_axi_wstrb !== '1) fail($sformatf("write beat %0d without full strobes",
-                                                 w_data.size()));
+          if (m_axi_wstrb !== '1)
+            fail($sformatf("write beat %0d without full strobes", w_data.size()));
           w_data.push_back(m_axi_wdata);
           if (m_axi_wlast !== (w_data.size() == (aw_seen ? aw_beats : ENTRY_BEATS)))
             fail($sformatf("wlast %b on write beat %0d", m_axi_wlast, w_data.size()));
@@ -447,8 +459,9 @@ module bs_tb_dram_slave #(
         void'(responses.pop_front());
       end
       if (!m_axi_bvalid || m_axi_bready === 1'b1) begin
-        if (responses.size() > 0 && responses[0].ready_cycle <= cycle &&
-            $urandom_range(99) < b_valid_pct) begin
+        if (responses.size() > 0 && responses[0].ready_cycle <= cycle && $urandom_range(
+                99
+            ) < b_valid_pct) begin
           m_axi_bvalid <= 1'b1;
           m_axi_bid <= responses[0].id;
           m_axi_bresp <= responses[0].resp;

@@ -489,8 +489,13 @@ module bs_tb_flash_model
     longint      idle = cycle - active.last_activity - 1;
     if (taken != plan.after_beat) return;
     if (idle != plan.gap)
-      fail($sformatf("tid 0x%02h: %0d idle cycles before beat %0d, %0d planned", active.send_tid,
-                     idle, taken, plan.gap));
+      fail($sformatf(
+           "tid 0x%02h: %0d idle cycles before beat %0d, %0d planned",
+           active.send_tid,
+           idle,
+           taken,
+           plan.gap
+           ));
     else exact_gap_reads++;
   endfunction
 
@@ -583,16 +588,17 @@ module bs_tb_flash_model
   // A read still waiting close to the timeout is made late, so that its outcome is clear.
   function automatic void guard_timeouts();
     foreach (pending[i]) begin
-      if (!pending[i].stray && !pending[i].pre_reset && pending[i].result == READ_PENDING &&
-          !exact(pending[i]) &&
-          cycle - pending[i].last_activity + TIMEOUT_GUARD >= timeout_cycles) begin
+      if (!pending[i].stray && !pending[i].pre_reset && pending[i].result == READ_PENDING && !exact(
+              pending[i]
+          ) && cycle - pending[i].last_activity + TIMEOUT_GUARD >= timeout_cycles) begin
         forced_late++;
         declare_late(pending[i]);
       end
     end
     if (active != null && !active.stray && !active.pre_reset && active.result == READ_PENDING &&
-        !exact(active) && cycle - active.last_activity + TIMEOUT_GUARD >= timeout_cycles &&
-        gap_left == 0)
+        !exact(
+            active
+        ) && cycle - active.last_activity + TIMEOUT_GUARD >= timeout_cycles && gap_left == 0)
       fail($sformatf(
            "packet of tid 0x%02h held %0d cycles by the block, close to the timeout",
            active.send_tid,
@@ -759,8 +765,9 @@ module bs_tb_flash_model
           end_packet();
         end else if (beat == stall_at) begin
           gap_left = stall_cycles;
-          if (active.fault.kind == FAULT_STALL_TIMEOUT ||
-              exact(active) && stall_cycles >= timeout_cycles) begin
+          if (active.fault.kind == FAULT_STALL_TIMEOUT || exact(
+                  active
+              ) && stall_cycles >= timeout_cycles) begin
             active.result = READ_TIMED_OUT;
             active.timed_out_inside = 1'b1;
             late_reads++;

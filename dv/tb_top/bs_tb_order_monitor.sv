@@ -324,13 +324,17 @@ module bs_tb_order_monitor
   function automatic string waiting();
     string text = "";
     foreach (ready_q[i])
-      text = {text, $sformatf(" slot %0d ready since %0d", ready_q[i].slot, ready_q[i].cycle)};
+    text = {text, $sformatf(" slot %0d ready since %0d", ready_q[i].slot, ready_q[i].cycle)};
     foreach (drain_q[i])
-      text = {
-        text,
-        $sformatf(" slot %0d waits for %s since %0d", drain_q[i].slot, drain_q[i].op.name(),
-                  drain_q[i].cycle)
-      };
+    text = {
+      text,
+      $sformatf(
+          " slot %0d waits for %s since %0d",
+          drain_q[i].slot,
+          drain_q[i].op.name(),
+          drain_q[i].cycle
+      )
+    };
     return text;
   endfunction
 

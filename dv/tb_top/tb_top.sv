@@ -636,11 +636,18 @@ module tb_top;
   // STALL_CYCLES is exact when every frame since the last clear ran alone, else bounded below.
   function automatic void check_stall_cycles(logic [31:0] value, bit idle);
     if (order.stall_unknown == 0 && value != 32'(order.stall_exact))
-      tb_error($sformatf("STAT STALL_CYCLES is %0d, expected %0d over %0d frames alone", value,
-                         order.stall_exact, order.frames_alone));
+      tb_error($sformatf(
+               "STAT STALL_CYCLES is %0d, expected %0d over %0d frames alone",
+               value,
+               order.stall_exact,
+               order.frames_alone
+               ));
     else if (value < 32'(order.stall_exact))
-      tb_error($sformatf("STAT STALL_CYCLES is %0d, below %0d of the frames that ran alone", value,
-                         order.stall_exact));
+      tb_error($sformatf(
+               "STAT STALL_CYCLES is %0d, below %0d of the frames that ran alone",
+               value,
+               order.stall_exact
+               ));
   endfunction
 
   function automatic void take_stat_snapshot();
@@ -705,8 +712,14 @@ module tb_top;
         default: ;
       endcase
       if (value[n] < low || value[n] > high)
-        tb_error($sformatf("STAT %0d (%s) is %0d with jobs in flight, expected %0d to %0d", n,
-                           name.name(), value[n], low, high));
+        tb_error($sformatf(
+                 "STAT %0d (%s) is %0d with jobs in flight, expected %0d to %0d",
+                 n,
+                 name.name(),
+                 value[n],
+                 low,
+                 high
+                 ));
     end
     if (base > 0) stat_snapshots = stat_snapshots[base:$];
   endtask
@@ -726,9 +739,10 @@ module tb_top;
   // the test ends in reset.
   function automatic void check_order_end();
     string waiting = order.waiting();
-    $display("order: %0d dispatches (%0d with another slot ready), %0d formatter commands (%0d with another slot waiting), %0d same-cycle requests",
-             order.dispatches, order.dispatches_contested, order.drains, order.drains_contested,
-             order.ties);
+    $display(
+        "order: %0d dispatches (%0d with another slot ready), %0d formatter commands (%0d with another slot waiting), %0d same-cycle requests",
+        order.dispatches, order.dispatches_contested, order.drains, order.drains_contested,
+        order.ties);
     $display("statistics: %0d reads with jobs in flight, %0d stall cycles over %0d frames alone",
              running_stat_checks, order.stall_exact, order.frames_alone);
     if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});

@@ -70,9 +70,8 @@ function automatic defect_entry_t defect_stuck_entry(logic [29:0] key, int sourc
   foreach (chosen[p]) begin
     value = defect_data_bit(source, p) ^ ($urandom_range(99) >= match_pct);
     flash.add_stuck(key, p, value);
-    add_slot(entry, p, value,
-             ($urandom_range(99) < promoted_pct) ? $urandom_range(15, DEFECT_PROMOTE) :
-             $urandom_range(DEFECT_PROMOTE - 1), $urandom_range(15));
+    add_slot(entry, p, value, ($urandom_range(99) < promoted_pct) ? $urandom_range(
+             15, DEFECT_PROMOTE) : $urandom_range(DEFECT_PROMOTE - 1), $urandom_range(15));
   end
   entry.next_column = $urandom_range(NUM_COLS - 1);
   entry.overflow = $urandom_range(3);
@@ -162,7 +161,11 @@ function automatic logic [29:0] defect_key_in_set(int unsigned set, ref bit used
   do begin
     key = 30'($urandom);
     addr = model.key_entry_address(key);
-  end while (cache_set(addr) != set || used.exists(addr));
+  end while (cache_set(
+      addr
+  ) != set || used.exists(
+      addr
+  ));
   used[addr] = 1'b1;
   return key;
 endfunction
@@ -221,8 +224,10 @@ task automatic test_defect_miss();
   job = defect_last_job();
   defect_expect_job(job, STATUS_UNCORRECTABLE, 1'b0, 1'b0);
   if (job.cpl.step != STEP_MASK || job.cpl.iterations != 1)
-    tb_error($sformatf("skipped mask step reports step %0d with %0d iterations", job.cpl.step,
-                       job.cpl.iterations));
+    tb_error(
+        $sformatf(
+        "skipped mask step reports step %0d with %0d iterations", job.cpl.step, job.cpl.iterations
+        ));
 
   // the entry at the address belongs to another key
   key = flow_new_key();
@@ -305,8 +310,12 @@ task automatic test_defect_eight_reads();
   start = cycle;
   while (model.outstanding() > 0 && cycle - start < 400_000) @(posedge clk);
   if (dram.reads_open() != DEFECT_FILLS || dram.max_reads_open != DEFECT_FILLS)
-    tb_error($sformatf("%0d reads open with DRAM held (at most %0d), expected %0d",
-                       dram.reads_open(), dram.max_reads_open, DEFECT_FILLS));
+    tb_error($sformatf(
+             "%0d reads open with DRAM held (at most %0d), expected %0d",
+             dram.reads_open(),
+             dram.max_reads_open,
+             DEFECT_FILLS
+             ));
   dram.hold_reads = 1'b0;
 
   // a lookup still gets through once the fills end
@@ -332,7 +341,8 @@ task automatic test_defect_pinned_set();
     defect_page(keys[n], 30 + n, RBER_CLEAN);
     defect_write_entry(keys[n], defect_stuck_entry(keys[n], 30 + n, 8, 0));
   end
-  for (int n = 0; n < 4; n++) flow_submit(flow_new_tag(), keys[n], PAGE_LOWER, STEP_HARD, STEP_MASK);
+  for (int n = 0; n < 4; n++)
+    flow_submit(flow_new_tag(), keys[n], PAGE_LOWER, STEP_HARD, STEP_MASK);
   wait_idle();
   if (dram.reads_open() != 4) tb_error($sformatf("%0d fills held, expected 4", dram.reads_open()));
 
@@ -535,8 +545,15 @@ task automatic test_defect_table_size();
     wait_idle();
     foreach (keys[i]) begin
       if (defect_reads_of(model.key_entry_address(keys[i]), from) == 0)
-        tb_error($sformatf("DEFECT_SIZE %0d base 0x%010h: no read of 0x%010h for key 0x%08h",
-                           size, base, model.key_entry_address(keys[i]), keys[i]));
+        tb_error($sformatf(
+                 "DEFECT_SIZE %0d base 0x%010h: no read of 0x%010h for key 0x%08h",
+                 size,
+                 base,
+                 model.key_entry_address(
+                     keys[i]
+                 ),
+                 keys[i]
+                 ));
     end
   end
   flow_finish();
@@ -556,8 +573,11 @@ task automatic test_defect_reset();
   end
   wait_cycles(DEFECT_SLOW_FILL + 40);
   if (dram.reads_open() == 0 || dram.read_beats == 0)
-    tb_error($sformatf("%0d fills in flight and %0d beats delivered at reset, the test needs both",
-                       dram.reads_open(), dram.read_beats));
+    tb_error($sformatf(
+             "%0d fills in flight and %0d beats delivered at reset, the test needs both",
+             dram.reads_open(),
+             dram.read_beats
+             ));
   reset_dut(3);
   defect_expect_stat(STAT_DEFECT_MISSES, 0);
   dram.inject_stray_response(3'd0);
@@ -632,9 +652,12 @@ task automatic test_defect_random();
   foreach (keys[i]) begin
     keys[i] = flow_new_key();
     defect_page(keys[i], i, $urandom_range(RBER_SOFT3, RBER_HARD));
-    encode_entry(defect_stuck_entry(keys[i], i, $urandom_range(64, 1), $urandom_range(100),
-                                    $urandom_range(100)), beats);
-    case ($urandom_range(7))
+    encode_entry(defect_stuck_entry(
+                 keys[i], i, $urandom_range(64, 1), $urandom_range(100), $urandom_range(100)),
+                 beats);
+    case ($urandom_range(
+        7
+    ))
       0: continue;
       1: defect_corrupt(beats, corruption_e'($urandom_range(CORRUPT_COLUMN)),
                         $urandom_range(ENTRY_BEATS - 1));
@@ -651,8 +674,8 @@ task automatic test_defect_random();
     step_e last = step_e'($urandom_range(3, first));
     logic [29:0] key = keys[$urandom_range(15)];
     if ($urandom_range(9) == 0)
-      flash.add_fault(key, fault_e'($urandom_range(FAULT_STALL, FAULT_TRUNCATE)),
-                      $urandom_range(200, 1));
+      flash.add_fault(key, fault_e'($urandom_range(FAULT_STALL, FAULT_TRUNCATE)), $urandom_range(
+                      200, 1));
     flow_submit(flow_new_tag(), key, page_type_e'($urandom_range(3)), first, last);
     if ($urandom_range(7) == 0) wait_cycles($urandom_range(20000));
   end
@@ -691,8 +714,11 @@ task automatic test_defect_generation_wrap();
   flow_finish();
   plain_job = defect_last_job();
   if (plain_job.record.tid != stale_job.record.tid)
-    tb_error($sformatf("identifiers 0x%02h and 0x%02h differ, the wrap was not reached",
-                       stale_job.record.tid, plain_job.record.tid));
+    tb_error($sformatf(
+             "identifiers 0x%02h and 0x%02h differ, the wrap was not reached",
+             stale_job.record.tid,
+             plain_job.record.tid
+             ));
   defect_expect_job(stale_job, STATUS_OK, 1'b0, 1'b0);
   defect_expect_job(plain_job, STATUS_OK, 1'b0, 1'b0);
 endtask
@@ -744,10 +770,11 @@ task automatic test_defect_learner_bad_fill();
     end
     submit_job(flow_new_tag(), keys[0], 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
     if (err !== 1'b0) tb_error("JOB_SUBMIT of the learning job refused");
-    for (int i = 1; i < 5; i++) flow_submit(flow_new_tag(), keys[i], PAGE_LOWER, STEP_MASK, STEP_MASK);
+    for (int i = 1; i < 5; i++)
+    flow_submit(flow_new_tag(), keys[i], PAGE_LOWER, STEP_MASK, STEP_MASK);
     wait_idle();
     for (int i = 0; i < 4; i++)
-      defect_expect_job(model.jobs[model.jobs.size()-4+i], STATUS_OK, 1'b1, 1'b0);
+    defect_expect_job(model.jobs[model.jobs.size()-4+i], STATUS_OK, 1'b1, 1'b0);
   end
   flow_finish();
 endtask
@@ -771,7 +798,8 @@ task automatic test_defect_fill_vs_hits();
     defect_page(key, 10 + n);
     defect_write_entry(key, defect_stuck_entry(key, 10 + n, 32, 0));
     flow_submit(flow_new_tag(), key, PAGE_UPPER, STEP_MASK, STEP_MASK);
-    for (int i = 0; i < 5; i++) flow_submit(flow_new_tag(), hot[i%2], PAGE_LOWER, STEP_MASK, STEP_MASK);
+    for (int i = 0; i < 5; i++)
+    flow_submit(flow_new_tag(), hot[i%2], PAGE_LOWER, STEP_MASK, STEP_MASK);
   end
   flow_finish();
   foreach (model.jobs[i]) begin
