@@ -200,7 +200,9 @@ class Runner:
         for test in tests:
             groups.setdefault(build_key(test), []).append(test)
         jobs = self.args.jobs
-        build_jobs = max(1, jobs // max(1, len(groups)))
+        # Each build may use every core. The small testbenches finish early, so the top-level build,
+        # which takes longest, does not run on one core alone.
+        build_jobs = jobs
         with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
             group_futures = []
             for group in groups.values():
