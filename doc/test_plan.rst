@@ -323,12 +323,3 @@ Targets
      - ``make mask-fer``
    * - a defect-map hit adds no cycle
      - ``defect_hit_no_cycle`` (in ``make test``)
-
-Planned for the defect map
---------------------------
-
-These tests are specified now and are written with the units:
-
-- two jobs on one codeword with the learner's commit and a mask expansion overlapping, with a checker that every expanded mask is ascending and complete (DR4)
-- the learner with stuck cells in block columns 128 to 143 at a high error rate, and an entry at capacity (DR5)
-- a prefetch that misses in the set of the learner's line while the learner builds its entry (R3)
