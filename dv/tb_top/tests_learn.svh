@@ -31,7 +31,7 @@ task automatic learn_preload_promoted(input logic [29:0] key, input int unsigned
 endtask
 
 // HELPERS
-localparam int unsigned LEARN_WORN_RBER = 21000;  // near the 3-bit limit of the simple channel
+localparam int unsigned LEARN_WORN_RBER = 22000;  // near the 3-bit limit of the simple channel
 localparam logic [31:0] LEARN_LIMITS = 32'h1414_1401;  // a hard decode fails at one iteration
 
 int unsigned learn_serial_base = 0;
@@ -475,7 +475,9 @@ task automatic test_learn_miscorrection();
   for (int n = 0; n < 4; n++) begin
     int job_index;
     key = flow_new_key();
-    flash.set_erased(key, 100 + 40 * n);
+    // Keep the zero counts just above ERASED_THRESHOLD (64). A 2-bit decode of 180 zeros can
+    // miss the all-ones word, and the job then fails without a CRC check.
+    flash.set_erased(key, 80 + 20 * n);
     learn_submit(key, STEP_HARD, step_e'(STEP_SOFT2 + n % 2), 1'b1, job_index);
     index.push_back(job_index);
   end
@@ -695,7 +697,7 @@ task automatic test_learn_promote_then_mask();
   learn_setup();
   learn_set_cfg(4, 3, 8);
   key = flow_new_key();
-  learn_page(key, word, 48, 0, position);
+  learn_page(key, word, ENTRY_SLOTS, 0, position);  // a full entry
   for (int n = 0; n < 3; n++) begin
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
     learn_wait_idle();
@@ -721,7 +723,7 @@ task automatic test_learn_promote_then_mask();
 endtask
 
 // Learning jobs whose latest read is 3-bit, on a noisy page, with the reliability threshold
-// at the strongest table entry and above it.
+// at the strongest entry of the reset 3-bit table (5) and above it.
 task automatic test_learn_soft3_reads();
   logic [29:0] key;
   int unsigned position[$];
@@ -733,7 +735,7 @@ task automatic test_learn_soft3_reads();
   learn_page(key, 37, 6, 3, position);
   flash.set_page(key, 37 % pool_size, 2000, 30000);
   for (int n = 1; n <= 4; n++) begin
-    learn_set_cfg((n == 4) ? 8 : 7, 3, 8);
+    learn_set_cfg((n == 4) ? 6 : 5, 3, 8);
     writes = dram.write_log.size();
     learn_submit(key, STEP_HARD, STEP_SOFT3, 1'b1, index);
     learn_wait_idle();
