@@ -90,6 +90,23 @@ module bs_defect_tags
   key_t                                     stage_key_q;
   tid_t                                     stage_tid_q;
   entry_addr_t                              stage_addr_q;
+  logic        [CACHE_SETS-1:0]             stage_set_hot_q;
+  logic        [CACHE_WAYS-1:0]             stage_tag_match_q;   // tags as registered
+  logic        [NUM_MSHRS-1:0]              stage_mshr_match_q;  // addresses as registered
+  logic                                     stage_same_set_q;    // set of the previous lookup
+  logic                                     stage_same_addr_q;   // address of the previous lookup
+  logic                                     stage_hold_addr_q;   // address of the held line
+
+  // LATE WRITES
+  // Tags are written a cycle after the allocation, which keeps the decision off the enables of
+  // every tag flop. The tag-stage compares are patched with the register writes of the previous
+  // decision, because they were made before those writes landed.
+  logic                                     tag_write_q;
+  logic        [LINE_W-1:0]                 tag_write_line_q;
+  line_tag_t                                tag_write_tag_q;
+  logic                                     mshr_write_q;
+  logic        [MSHR_W-1:0]                 mshr_write_index_q;
+  logic                                     mshr_write_refill_q;
 
   // JOINED LOOKUPS
   // A lookup that misses or finds its entry in a fill or a write-back leaves the tag stage and
@@ -141,6 +158,17 @@ module bs_defect_tags
     end
   end
 
+  // TAGS AS WRITTEN
+  // The late tag write is applied here for the held address and the checker.
+  line_tag_t [NUM_LINES-1:0] line_tag_view;
+
+  always_comb begin
+    line_tag_view = line_tag_q;
+    if (tag_write_q) begin
+      line_tag_view[tag_write_line_q] = tag_write_tag_q;
+    end
+  end
+
   // RE-READ AFTER A FAILED WRITE-BACK
   // Live owners of a write-back that ends in an error are served by a new fill of the same line.
   // The error response is taken only while a register is free, and no lookup allocates in that
@@ -156,7 +184,7 @@ module bs_defect_tags
 
   assign refill = commit_done && commit_error && |write_owner;
   assign refill_room = !(&mshr_valid_q);
-  assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
+  assign hold_addr = {line_tag_view[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
 
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
@@ -219,12 +247,46 @@ module bs_defect_tags
   assign set = stage_addr_q[SET_W-1:0];
   assign tag = stage_addr_q[$bits(entry_addr_t)-1:SET_W];
 
+  // SET VIEW
+  // The set is read through its registered one-hot decode, and the compares made in the address
+  // stage are patched with the writes of the previous decision.
+  line_state_e [CACHE_WAYS-1:0] way_state;
+  logic        [CACHE_WAYS-1:0] way_pinned;
+  logic        [CACHE_WAYS-1:0] tag_match;
+  logic        [ NUM_MSHRS-1:0] addr_match;
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [1:0] state_bits;
+      state_bits = '0;
+      way_pinned[way] = 1'b0;
+      for (int index = 0; index < CACHE_SETS; index++) begin
+        state_bits = state_bits |
+            ({2{stage_set_hot_q[index]}} & line_state_event[{SET_W'(index), WAY_W'(way)}]);
+        way_pinned[way] = way_pinned[way] |
+            (stage_set_hot_q[index] & pinned[{SET_W'(index), WAY_W'(way)}]);
+      end
+      way_state[way] = line_state_e'(state_bits);
+
+      tag_match[way] = stage_tag_match_q[way];
+      if (tag_write_q && stage_same_set_q && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        tag_match[way] = stage_same_addr_q;
+      end
+    end
+
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      addr_match[mshr] = stage_mshr_match_q[mshr];
+      if (mshr_write_q && mshr_write_index_q == MSHR_W'(mshr)) begin
+        addr_match[mshr] = mshr_write_refill_q ? stage_hold_addr_q : stage_same_addr_q;
+      end
+    end
+  end
+
   always_comb begin
     line_hit = 1'b0;
     hit_way  = '0;
     for (int way = 0; way < CACHE_WAYS; way++) begin
-      way_match[way] = line_state_event[{set, WAY_W'(way)}] == LINE_VALID &&
-          line_tag_q[{set, WAY_W'(way)}] == tag;
+      way_match[way] = way_state[way] == LINE_VALID && tag_match[way];
       if (way_match[way]) begin
         line_hit = 1'b1;
         hit_way  = WAY_W'(way);
@@ -233,7 +295,7 @@ module bs_defect_tags
     fill_hit  = 1'b0;
     fill_mshr = '0;
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      mshr_match[mshr] = mshr_valid_event[mshr] && mshr_addr_q[mshr] == stage_addr_q;
+      mshr_match[mshr] = mshr_valid_event[mshr] && addr_match[mshr];
       if (mshr_match[mshr]) begin
         fill_hit  = 1'b1;
         fill_mshr = MSHR_W'(mshr);
@@ -251,6 +313,7 @@ module bs_defect_tags
   logic                                     touch_q;
   logic        [SET_W-1:0]                  touch_set_q;
   logic        [WAY_W-1:0]                  touch_way_q;
+  rank_t       [CACHE_WAYS-1:0]             rank_set;
   rank_t       [CACHE_WAYS-1:0]             rank_view;
 
   function automatic rank_t [CACHE_WAYS-1:0] used(rank_t [CACHE_WAYS-1:0] order,
@@ -263,7 +326,14 @@ module bs_defect_tags
     return result;
   endfunction
 
-  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_q[set], touch_way_q) : rank_q[set];
+  always_comb begin
+    rank_set = '0;
+    for (int index = 0; index < CACHE_SETS; index++) begin
+      rank_set = rank_set | ({(CACHE_WAYS * WAY_W) {stage_set_hot_q[index]}} & rank_q[index]);
+    end
+  end
+
+  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_set, touch_way_q) : rank_set;
 
   // VICTIM AND FREE REGISTER
   // An invalid way goes first, else the least recently used way that is not pinned.
@@ -278,7 +348,7 @@ module bs_defect_tags
     victim_way = '0;
     oldest = '0;
     for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
-      if (line_state_event[{set, WAY_W'(way)}] == LINE_INVALID && !pinned[{set, WAY_W'(way)}]) begin
+      if (way_state[way] == LINE_INVALID && !way_pinned[way]) begin
         invalid_found = 1'b1;
         victim_way = WAY_W'(way);
       end
@@ -287,7 +357,7 @@ module bs_defect_tags
       victim_found = 1'b1;
     end else begin
       for (int way = 0; way < CACHE_WAYS; way++) begin
-        if (!pinned[{set, WAY_W'(way)}] && (!victim_found || rank_view[way] > oldest)) begin
+        if (!way_pinned[way] && (!victim_found || rank_view[way] > oldest)) begin
           victim_found = 1'b1;
           victim_way = WAY_W'(way);
           oldest = rank_view[way];
@@ -460,6 +530,65 @@ module bs_defect_tags
     end
   end
 
+  // ADDRESS STAGE COMPARES
+  // A lookup that stays in the tag stage carries its patched compares into the next cycle.
+  logic        [     SET_W-1:0] in_set;
+  line_tag_t                    in_tag;
+  logic        [CACHE_WAYS-1:0] in_tag_match;
+  logic        [ NUM_MSHRS-1:0] in_mshr_match;
+
+  assign in_set = in_addr[SET_W-1:0];
+  assign in_tag = in_addr[$bits(entry_addr_t)-1:SET_W];
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      if (tag_write_q && tag_write_line_q == {in_set, WAY_W'(way)}) begin
+        in_tag_match[way] = tag_write_tag_q == in_tag;
+      end else begin
+        in_tag_match[way] = line_tag_q[{in_set, WAY_W'(way)}] == in_tag;
+      end
+    end
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      in_mshr_match[mshr] = mshr_addr_q[mshr] == in_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ready && in_valid) begin
+      for (int index = 0; index < CACHE_SETS; index++) begin
+        stage_set_hot_q[index] <= in_set == SET_W'(index);
+      end
+      stage_tag_match_q <= in_tag_match;
+      stage_mshr_match_q <= in_mshr_match;
+      stage_same_set_q <= in_set == set;
+      stage_same_addr_q <= in_addr == stage_addr_q;
+      stage_hold_addr_q <= in_addr == hold_addr;
+    end else begin
+      stage_tag_match_q <= tag_match;
+      stage_mshr_match_q <= addr_match;
+      stage_same_set_q <= 1'b1;
+      stage_same_addr_q <= 1'b1;
+      stage_hold_addr_q <= stage_addr_q == hold_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_write_q  <= 1'b0;
+      mshr_write_q <= 1'b0;
+    end else begin
+      tag_write_q  <= allocate;
+      mshr_write_q <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_write_line_q <= {set, victim_way};
+    tag_write_tag_q <= tag;
+    mshr_write_index_q <= free_mshr;
+    mshr_write_refill_q <= refill;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       touch_q <= 1'b0;
@@ -539,8 +668,10 @@ module bs_defect_tags
       mshr_valid_q <= mshr_valid_event;
       hold_q <= hold_event;
 
-      if (allocate) begin
-        line_state_q[{set, victim_way}] <= LINE_FILLING;
+      for (int index = 0; index < CACHE_SETS; index++) begin
+        if (allocate && stage_set_hot_q[index]) begin
+          line_state_q[{SET_W'(index), victim_way}] <= LINE_FILLING;
+        end
       end
       if (alloc_valid) begin
         mshr_valid_q[free_mshr] <= 1'b1;
@@ -558,8 +689,8 @@ module bs_defect_tags
   end
 
   always_ff @(posedge clk) begin
-    if (allocate) begin
-      line_tag_q[{set, victim_way}] <= tag;
+    if (tag_write_q) begin
+      line_tag_q[tag_write_line_q] <= tag_write_tag_q;
     end
     if (alloc_valid) begin
       mshr_addr_q[free_mshr] <= alloc_addr;

@@ -69,7 +69,7 @@ bind bs_defect_cache bs_defect_cache_checker u_defect_cache_checker (
     .expander_tid      (u_expander.tid_q),
     .expander_stale    (u_expander.stale_q),
     .line_state        (u_tags.line_state_q),
-    .line_tag          (u_tags.line_tag_q),
+    .line_tag          (u_tags.line_tag_view),
     .mshr_valid        (u_tags.mshr_valid_q),
     .mshr_addr         (u_tags.mshr_addr_q),
     .pinned            (u_tags.pinned),
