@@ -262,11 +262,19 @@ module bs_defect_tags
       way_pinned[way] = 1'b0;
       for (int index = 0; index < CACHE_SETS; index++) begin
         state_bits = state_bits |
-            ({2{stage_set_hot_q[index]}} & line_state_event[{SET_W'(index), WAY_W'(way)}]);
+            ({2{stage_set_hot_q[index]}} & line_state_q[{SET_W'(index), WAY_W'(way)}]);
         way_pinned[way] = way_pinned[way] |
             (stage_set_hot_q[index] & pinned[{SET_W'(index), WAY_W'(way)}]);
       end
       way_state[way] = line_state_e'(state_bits);
+      if (fill_done && stage_set_hot_q[fill_done_line[LINE_W-1:WAY_W]] &&
+          fill_done_line[WAY_W-1:0] == WAY_W'(way)) begin
+        way_state[way] = fill_done_bad ? LINE_INVALID : LINE_VALID;
+      end
+      if (commit_done && commit_error && stage_set_hot_q[hold_line_q[LINE_W-1:WAY_W]] &&
+          hold_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        way_state[way] = refill ? LINE_FILLING : LINE_INVALID;
+      end
 
       tag_match[way] = stage_tag_match_q[way];
       if (tag_write_q && stage_same_set_q && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
@@ -645,6 +653,11 @@ module bs_defect_tags
       join_bad_q[stage_client] <= 1'b0;
       join_mshr_q[stage_client] <= allocate ? free_mshr : fill_mshr;
       join_line_q[stage_client] <= hit_line;
+    end
+
+    // The key and tag of the stage's client are written while its record is free, which keeps
+    // their enables off the decision.
+    if (stage_valid_q && !join_waiting[stage_client]) begin
       join_key_q[stage_client] <= stage_key_q;
       join_tid_q[stage_client] <= stage_tid_q;
     end
