@@ -98,8 +98,8 @@ module bs_defect_tags
   logic                                     stage_hold_addr_q;   // address of the held line
 
   // LATE WRITES
-  // Tags are written a cycle after the allocation, which keeps the decision off the enables of
-  // every tag flop. The tag-stage compares are patched with the register writes of the previous
+  // Tags, line state and register addresses are written a cycle after the allocation, which keeps
+  // the decision off the enables of every flop that holds them. The tag-stage compares are patched with the register writes of the previous
   // decision, because they were made before those writes landed.
   logic                                     tag_write_q;
   logic        [LINE_W-1:0]                 tag_write_line_q;
@@ -107,6 +107,7 @@ module bs_defect_tags
   logic                                     mshr_write_q;
   logic        [MSHR_W-1:0]                 mshr_write_index_q;
   logic                                     mshr_write_refill_q;
+  entry_addr_t                              mshr_write_addr_q;
 
   // JOINED LOOKUPS
   // A lookup that misses or finds its entry in a fill or a write-back leaves the tag stage and
@@ -159,13 +160,31 @@ module bs_defect_tags
   end
 
   // TAGS AS WRITTEN
-  // The late tag write is applied here for the held address and the checker.
+  // The late writes are applied here for the address stage, the held address and the checker.
   line_tag_t [NUM_LINES-1:0] line_tag_view;
 
   always_comb begin
     line_tag_view = line_tag_q;
     if (tag_write_q) begin
       line_tag_view[tag_write_line_q] = tag_write_tag_q;
+    end
+  end
+
+  entry_addr_t [NUM_MSHRS-1:0] mshr_addr_view;
+
+  always_comb begin
+    mshr_addr_view = mshr_addr_q;
+    if (mshr_write_q) begin
+      mshr_addr_view[mshr_write_index_q] = mshr_write_addr_q;
+    end
+  end
+
+  line_state_e [NUM_LINES-1:0] line_state_view;
+
+  always_comb begin
+    line_state_view = line_state_q;
+    if (tag_write_q) begin
+      line_state_view[tag_write_line_q] = LINE_FILLING;
     end
   end
 
@@ -196,7 +215,7 @@ module bs_defect_tags
   logic                                     committing;
 
   always_comb begin
-    line_state_event = line_state_q;
+    line_state_event = line_state_view;
     mshr_valid_event = mshr_valid_q;
     if (fill_done) begin
       mshr_valid_event[fill_done_mshr] = 1'b0;
@@ -267,6 +286,9 @@ module bs_defect_tags
             (stage_set_hot_q[index] & pinned[{SET_W'(index), WAY_W'(way)}]);
       end
       way_state[way] = line_state_e'(state_bits);
+      if (tag_write_q && stage_same_set_q && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        way_state[way] = LINE_FILLING;
+      end
       if (fill_done && stage_set_hot_q[fill_done_line[LINE_W-1:WAY_W]] &&
           fill_done_line[WAY_W-1:0] == WAY_W'(way)) begin
         way_state[way] = fill_done_bad ? LINE_INVALID : LINE_VALID;
@@ -557,7 +579,7 @@ module bs_defect_tags
       end
     end
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      in_mshr_match[mshr] = mshr_addr_q[mshr] == in_addr;
+      in_mshr_match[mshr] = mshr_addr_view[mshr] == in_addr;
     end
   end
 
@@ -595,6 +617,7 @@ module bs_defect_tags
     tag_write_tag_q <= tag;
     mshr_write_index_q <= free_mshr;
     mshr_write_refill_q <= refill;
+    mshr_write_addr_q <= alloc_addr;
   end
 
   always_ff @(posedge clk) begin
@@ -681,11 +704,6 @@ module bs_defect_tags
       mshr_valid_q <= mshr_valid_event;
       hold_q <= hold_event;
 
-      for (int index = 0; index < CACHE_SETS; index++) begin
-        if (allocate && stage_set_hot_q[index]) begin
-          line_state_q[{SET_W'(index), victim_way}] <= LINE_FILLING;
-        end
-      end
       if (alloc_valid) begin
         mshr_valid_q[free_mshr] <= 1'b1;
       end
@@ -705,8 +723,8 @@ module bs_defect_tags
     if (tag_write_q) begin
       line_tag_q[tag_write_line_q] <= tag_write_tag_q;
     end
-    if (alloc_valid) begin
-      mshr_addr_q[free_mshr] <= alloc_addr;
+    if (mshr_write_q) begin
+      mshr_addr_q[mshr_write_index_q] <= mshr_write_addr_q;
     end
     if (answer_start) begin
       hold_line_q <= answer_line;
