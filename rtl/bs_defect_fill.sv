@@ -320,6 +320,28 @@ module bs_defect_fill
     end
   end
 
+  // The address and line of an allocation are written a cycle late, which keeps the tag stage's
+  // decision off their enables. The read address is issued two cycles after the allocation at the
+  // earliest, and read data cannot come before it.
+  logic                     alloc_write_q;
+  logic        [MSHR_W-1:0] alloc_mshr_q;
+  entry_addr_t              alloc_addr_q;
+  logic        [LINE_W-1:0] alloc_line_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_write_q <= 1'b0;
+    end else begin
+      alloc_write_q <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    alloc_mshr_q <= alloc_mshr;
+    alloc_addr_q <= alloc_addr;
+    alloc_line_q <= alloc_line;
+  end
+
   // Per-register check state is set up again when its fill ends, so an allocation only writes the
   // address and the line.
   always_ff @(posedge clk) begin
@@ -358,9 +380,9 @@ module bs_defect_fill
         last_position_q[r_mshr_q] <= slot_beat[SLOTS_PER_BEAT-1].position;
       end
     end
-    if (alloc_valid) begin
-      addr_q[alloc_mshr] <= alloc_addr;
-      line_q[alloc_mshr] <= alloc_line;
+    if (alloc_write_q) begin
+      addr_q[alloc_mshr_q] <= alloc_addr_q;
+      line_q[alloc_mshr_q] <= alloc_line_q;
     end
   end
 
