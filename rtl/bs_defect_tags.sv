@@ -91,16 +91,35 @@ module bs_defect_tags
   tid_t                                     stage_tid_q;
   entry_addr_t                              stage_addr_q;
   logic        [CACHE_SETS-1:0]             stage_set_hot_q;
-  logic        [CACHE_WAYS-1:0]             stage_tag_match_q;   // tags as registered
-  logic        [NUM_MSHRS-1:0]              stage_mshr_match_q;  // addresses as registered
-  logic                                     stage_same_set_q;    // set of the previous lookup
-  logic                                     stage_same_addr_q;   // address of the previous lookup
-  logic                                     stage_hold_addr_q;   // address of the held line
+  logic                                     stage_loaded_q;      // entered in the last cycle
+
+  // STAGE COMPARES
+  // The compares of the offered lookup and those of the lookup that stayed are both registered,
+  // and the choice between them is made after the flops, so the decision does not select them.
+  logic        [CACHE_WAYS-1:0]             offered_tag_match_q;  // tags as registered
+  logic        [NUM_MSHRS-1:0]              offered_mshr_match_q; // addresses as registered
+  logic                                     offered_same_set_q;   // set of the previous lookup
+  logic                                     offered_same_addr_q;  // address of the previous lookup
+  logic                                     offered_hold_addr_q;  // address of the held line
+  logic        [CACHE_WAYS-1:0]             kept_tag_match_q;
+  logic        [NUM_MSHRS-1:0]              kept_mshr_match_q;
+  logic                                     kept_hold_addr_q;
+  logic        [CACHE_WAYS-1:0]             stage_tag_match;
+  logic        [NUM_MSHRS-1:0]              stage_mshr_match;
+  logic                                     stage_same_set;
+  logic                                     stage_same_addr;
+  logic                                     stage_hold_addr;
+
+  assign stage_tag_match = stage_loaded_q ? offered_tag_match_q : kept_tag_match_q;
+  assign stage_mshr_match = stage_loaded_q ? offered_mshr_match_q : kept_mshr_match_q;
+  assign stage_same_set = !stage_loaded_q || offered_same_set_q;
+  assign stage_same_addr = !stage_loaded_q || offered_same_addr_q;
+  assign stage_hold_addr = stage_loaded_q ? offered_hold_addr_q : kept_hold_addr_q;
 
   // LATE WRITES
   // Tags, line state and register addresses are written a cycle after the allocation, which keeps
-  // the decision off the enables of every flop that holds them. The tag-stage compares are patched with the register writes of the previous
-  // decision, because they were made before those writes landed.
+  // the decision off the enables of every flop that holds them. The tag-stage compares are patched
+  // with the writes of the previous decision, because they were made before those writes landed.
   logic                                     tag_write_q;
   logic        [LINE_W-1:0]                 tag_write_line_q;
   line_tag_t                                tag_write_tag_q;
@@ -286,7 +305,7 @@ module bs_defect_tags
             (stage_set_hot_q[index] & pinned[{SET_W'(index), WAY_W'(way)}]);
       end
       way_state[way] = line_state_e'(state_bits);
-      if (tag_write_q && stage_same_set_q && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+      if (tag_write_q && stage_same_set && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
         way_state[way] = LINE_FILLING;
       end
       if (fill_done && stage_set_hot_q[fill_done_line[LINE_W-1:WAY_W]] &&
@@ -298,16 +317,16 @@ module bs_defect_tags
         way_state[way] = refill ? LINE_FILLING : LINE_INVALID;
       end
 
-      tag_match[way] = stage_tag_match_q[way];
-      if (tag_write_q && stage_same_set_q && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
-        tag_match[way] = stage_same_addr_q;
+      tag_match[way] = stage_tag_match[way];
+      if (tag_write_q && stage_same_set && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        tag_match[way] = stage_same_addr;
       end
     end
 
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      addr_match[mshr] = stage_mshr_match_q[mshr];
+      addr_match[mshr] = stage_mshr_match[mshr];
       if (mshr_write_q && mshr_write_index_q == MSHR_W'(mshr)) begin
-        addr_match[mshr] = mshr_write_refill_q ? stage_hold_addr_q : stage_same_addr_q;
+        addr_match[mshr] = mshr_write_refill_q ? stage_hold_addr : stage_same_addr;
       end
     end
   end
@@ -588,18 +607,26 @@ module bs_defect_tags
       for (int index = 0; index < CACHE_SETS; index++) begin
         stage_set_hot_q[index] <= in_set == SET_W'(index);
       end
-      stage_tag_match_q <= in_tag_match;
-      stage_mshr_match_q <= in_mshr_match;
-      stage_same_set_q <= in_set == set;
-      stage_same_addr_q <= in_addr == stage_addr_q;
-      stage_hold_addr_q <= in_addr == hold_addr;
-    end else begin
-      stage_tag_match_q <= tag_match;
-      stage_mshr_match_q <= addr_match;
-      stage_same_set_q <= 1'b1;
-      stage_same_addr_q <= 1'b1;
-      stage_hold_addr_q <= stage_addr_q == hold_addr;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_loaded_q <= 1'b0;
+    end else begin
+      stage_loaded_q <= in_ready && in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offered_tag_match_q <= in_tag_match;
+    offered_mshr_match_q <= in_mshr_match;
+    offered_same_set_q <= in_set == set;
+    offered_same_addr_q <= in_addr == stage_addr_q;
+    offered_hold_addr_q <= in_addr == hold_addr;
+    kept_tag_match_q <= tag_match;
+    kept_mshr_match_q <= addr_match;
+    kept_hold_addr_q <= stage_addr_q == hold_addr;
   end
 
   always_ff @(posedge clk) begin
@@ -674,13 +701,14 @@ module bs_defect_tags
       join_write_q[stage_client] <= park_write;
       join_ready_q[stage_client] <= 1'b0;
       join_bad_q[stage_client] <= 1'b0;
-      join_mshr_q[stage_client] <= allocate ? free_mshr : fill_mshr;
-      join_line_q[stage_client] <= hit_line;
     end
 
-    // The key and tag of the stage's client are written while its record is free, which keeps
-    // their enables off the decision.
+    // The fields of the stage's client are written while its record is free, which keeps their
+    // enables off the decision. A lookup that parks without a fill hit allocates, and a write-back
+    // owner never reads its register.
     if (stage_valid_q && !join_waiting[stage_client]) begin
+      join_mshr_q[stage_client] <= fill_hit ? fill_mshr : free_mshr;
+      join_line_q[stage_client] <= hit_line;
       join_key_q[stage_client] <= stage_key_q;
       join_tid_q[stage_client] <= stage_tid_q;
     end
