@@ -90,6 +90,43 @@ module bs_defect_tags
   key_t                                     stage_key_q;
   tid_t                                     stage_tid_q;
   entry_addr_t                              stage_addr_q;
+  logic        [CACHE_SETS-1:0]             stage_set_hot_q;
+  logic                                     stage_loaded_q;      // entered in the last cycle
+
+  // STAGE COMPARES
+  // The compares of the offered lookup and those of the lookup that stayed are both registered,
+  // and the choice between them is made after the flops, so the decision does not select them.
+  logic        [CACHE_WAYS-1:0]             offered_tag_match_q;  // tags as registered
+  logic        [NUM_MSHRS-1:0]              offered_mshr_match_q; // addresses as registered
+  logic                                     offered_same_set_q;   // set of the previous lookup
+  logic                                     offered_same_addr_q;  // address of the previous lookup
+  logic                                     offered_hold_addr_q;  // address of the held line
+  logic        [CACHE_WAYS-1:0]             kept_tag_match_q;
+  logic        [NUM_MSHRS-1:0]              kept_mshr_match_q;
+  logic                                     kept_hold_addr_q;
+  logic        [CACHE_WAYS-1:0]             stage_tag_match;
+  logic        [NUM_MSHRS-1:0]              stage_mshr_match;
+  logic                                     stage_same_set;
+  logic                                     stage_same_addr;
+  logic                                     stage_hold_addr;
+
+  assign stage_tag_match = stage_loaded_q ? offered_tag_match_q : kept_tag_match_q;
+  assign stage_mshr_match = stage_loaded_q ? offered_mshr_match_q : kept_mshr_match_q;
+  assign stage_same_set = !stage_loaded_q || offered_same_set_q;
+  assign stage_same_addr = !stage_loaded_q || offered_same_addr_q;
+  assign stage_hold_addr = stage_loaded_q ? offered_hold_addr_q : kept_hold_addr_q;
+
+  // LATE WRITES
+  // Tags, line state and register addresses are written a cycle after the allocation, which keeps
+  // the decision off the enables of every flop that holds them. The tag-stage compares are patched
+  // with the writes of the previous decision, because they were made before those writes landed.
+  logic                                     tag_write_q;
+  logic        [LINE_W-1:0]                 tag_write_line_q;
+  line_tag_t                                tag_write_tag_q;
+  logic                                     mshr_write_q;
+  logic        [MSHR_W-1:0]                 mshr_write_index_q;
+  logic                                     mshr_write_refill_q;
+  entry_addr_t                              mshr_write_addr_q;
 
   // JOINED LOOKUPS
   // A lookup that misses or finds its entry in a fill or a write-back leaves the tag stage and
@@ -141,6 +178,35 @@ module bs_defect_tags
     end
   end
 
+  // TAGS AS WRITTEN
+  // The late writes are applied here for the address stage, the held address and the checker.
+  line_tag_t [NUM_LINES-1:0] line_tag_view;
+
+  always_comb begin
+    line_tag_view = line_tag_q;
+    if (tag_write_q) begin
+      line_tag_view[tag_write_line_q] = tag_write_tag_q;
+    end
+  end
+
+  entry_addr_t [NUM_MSHRS-1:0] mshr_addr_view;
+
+  always_comb begin
+    mshr_addr_view = mshr_addr_q;
+    if (mshr_write_q) begin
+      mshr_addr_view[mshr_write_index_q] = mshr_write_addr_q;
+    end
+  end
+
+  line_state_e [NUM_LINES-1:0] line_state_view;
+
+  always_comb begin
+    line_state_view = line_state_q;
+    if (tag_write_q) begin
+      line_state_view[tag_write_line_q] = LINE_FILLING;
+    end
+  end
+
   // RE-READ AFTER A FAILED WRITE-BACK
   // Live owners of a write-back that ends in an error are served by a new fill of the same line.
   // The error response is taken only while a register is free, and no lookup allocates in that
@@ -156,7 +222,7 @@ module bs_defect_tags
 
   assign refill = commit_done && commit_error && |write_owner;
   assign refill_room = !(&mshr_valid_q);
-  assign hold_addr = {line_tag_q[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
+  assign hold_addr = {line_tag_view[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
 
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
@@ -168,7 +234,7 @@ module bs_defect_tags
   logic                                     committing;
 
   always_comb begin
-    line_state_event = line_state_q;
+    line_state_event = line_state_view;
     mshr_valid_event = mshr_valid_q;
     if (fill_done) begin
       mshr_valid_event[fill_done_mshr] = 1'b0;
@@ -219,12 +285,57 @@ module bs_defect_tags
   assign set = stage_addr_q[SET_W-1:0];
   assign tag = stage_addr_q[$bits(entry_addr_t)-1:SET_W];
 
+  // SET VIEW
+  // The set is read through its registered one-hot decode, and the compares made in the address
+  // stage are patched with the writes of the previous decision.
+  line_state_e [CACHE_WAYS-1:0] way_state;
+  logic        [CACHE_WAYS-1:0] way_pinned;
+  logic        [CACHE_WAYS-1:0] tag_match;
+  logic        [ NUM_MSHRS-1:0] addr_match;
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      logic [1:0] state_bits;
+      state_bits = '0;
+      way_pinned[way] = 1'b0;
+      for (int index = 0; index < CACHE_SETS; index++) begin
+        state_bits = state_bits |
+            ({2{stage_set_hot_q[index]}} & line_state_q[{SET_W'(index), WAY_W'(way)}]);
+        way_pinned[way] = way_pinned[way] |
+            (stage_set_hot_q[index] & pinned[{SET_W'(index), WAY_W'(way)}]);
+      end
+      way_state[way] = line_state_e'(state_bits);
+      if (tag_write_q && stage_same_set && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        way_state[way] = LINE_FILLING;
+      end
+      if (fill_done && stage_set_hot_q[fill_done_line[LINE_W-1:WAY_W]] &&
+          fill_done_line[WAY_W-1:0] == WAY_W'(way)) begin
+        way_state[way] = fill_done_bad ? LINE_INVALID : LINE_VALID;
+      end
+      if (commit_done && commit_error && stage_set_hot_q[hold_line_q[LINE_W-1:WAY_W]] &&
+          hold_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        way_state[way] = refill ? LINE_FILLING : LINE_INVALID;
+      end
+
+      tag_match[way] = stage_tag_match[way];
+      if (tag_write_q && stage_same_set && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+        tag_match[way] = stage_same_addr;
+      end
+    end
+
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      addr_match[mshr] = stage_mshr_match[mshr];
+      if (mshr_write_q && mshr_write_index_q == MSHR_W'(mshr)) begin
+        addr_match[mshr] = mshr_write_refill_q ? stage_hold_addr : stage_same_addr;
+      end
+    end
+  end
+
   always_comb begin
     line_hit = 1'b0;
     hit_way  = '0;
     for (int way = 0; way < CACHE_WAYS; way++) begin
-      way_match[way] = line_state_event[{set, WAY_W'(way)}] == LINE_VALID &&
-          line_tag_q[{set, WAY_W'(way)}] == tag;
+      way_match[way] = way_state[way] == LINE_VALID && tag_match[way];
       if (way_match[way]) begin
         line_hit = 1'b1;
         hit_way  = WAY_W'(way);
@@ -233,7 +344,7 @@ module bs_defect_tags
     fill_hit  = 1'b0;
     fill_mshr = '0;
     for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-      mshr_match[mshr] = mshr_valid_event[mshr] && mshr_addr_q[mshr] == stage_addr_q;
+      mshr_match[mshr] = mshr_valid_event[mshr] && addr_match[mshr];
       if (mshr_match[mshr]) begin
         fill_hit  = 1'b1;
         fill_mshr = MSHR_W'(mshr);
@@ -251,6 +362,7 @@ module bs_defect_tags
   logic                                     touch_q;
   logic        [SET_W-1:0]                  touch_set_q;
   logic        [WAY_W-1:0]                  touch_way_q;
+  rank_t       [CACHE_WAYS-1:0]             rank_set;
   rank_t       [CACHE_WAYS-1:0]             rank_view;
 
   function automatic rank_t [CACHE_WAYS-1:0] used(rank_t [CACHE_WAYS-1:0] order,
@@ -263,7 +375,14 @@ module bs_defect_tags
     return result;
   endfunction
 
-  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_q[set], touch_way_q) : rank_q[set];
+  always_comb begin
+    rank_set = '0;
+    for (int index = 0; index < CACHE_SETS; index++) begin
+      rank_set = rank_set | ({(CACHE_WAYS * WAY_W) {stage_set_hot_q[index]}} & rank_q[index]);
+    end
+  end
+
+  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_set, touch_way_q) : rank_set;
 
   // VICTIM AND FREE REGISTER
   // An invalid way goes first, else the least recently used way that is not pinned.
@@ -278,7 +397,7 @@ module bs_defect_tags
     victim_way = '0;
     oldest = '0;
     for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
-      if (line_state_event[{set, WAY_W'(way)}] == LINE_INVALID && !pinned[{set, WAY_W'(way)}]) begin
+      if (way_state[way] == LINE_INVALID && !way_pinned[way]) begin
         invalid_found = 1'b1;
         victim_way = WAY_W'(way);
       end
@@ -287,7 +406,7 @@ module bs_defect_tags
       victim_found = 1'b1;
     end else begin
       for (int way = 0; way < CACHE_WAYS; way++) begin
-        if (!pinned[{set, WAY_W'(way)}] && (!victim_found || rank_view[way] > oldest)) begin
+        if (!way_pinned[way] && (!victim_found || rank_view[way] > oldest)) begin
           victim_found = 1'b1;
           victim_way = WAY_W'(way);
           oldest = rank_view[way];
@@ -460,6 +579,74 @@ module bs_defect_tags
     end
   end
 
+  // ADDRESS STAGE COMPARES
+  // A lookup that stays in the tag stage carries its patched compares into the next cycle.
+  logic        [     SET_W-1:0] in_set;
+  line_tag_t                    in_tag;
+  logic        [CACHE_WAYS-1:0] in_tag_match;
+  logic        [ NUM_MSHRS-1:0] in_mshr_match;
+
+  assign in_set = in_addr[SET_W-1:0];
+  assign in_tag = in_addr[$bits(entry_addr_t)-1:SET_W];
+
+  always_comb begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      if (tag_write_q && tag_write_line_q == {in_set, WAY_W'(way)}) begin
+        in_tag_match[way] = tag_write_tag_q == in_tag;
+      end else begin
+        in_tag_match[way] = line_tag_q[{in_set, WAY_W'(way)}] == in_tag;
+      end
+    end
+    for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+      in_mshr_match[mshr] = mshr_addr_view[mshr] == in_addr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (in_ready && in_valid) begin
+      for (int index = 0; index < CACHE_SETS; index++) begin
+        stage_set_hot_q[index] <= in_set == SET_W'(index);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_loaded_q <= 1'b0;
+    end else begin
+      stage_loaded_q <= in_ready && in_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offered_tag_match_q <= in_tag_match;
+    offered_mshr_match_q <= in_mshr_match;
+    offered_same_set_q <= in_set == set;
+    offered_same_addr_q <= in_addr == stage_addr_q;
+    offered_hold_addr_q <= in_addr == hold_addr;
+    kept_tag_match_q <= tag_match;
+    kept_mshr_match_q <= addr_match;
+    kept_hold_addr_q <= stage_addr_q == hold_addr;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_write_q  <= 1'b0;
+      mshr_write_q <= 1'b0;
+    end else begin
+      tag_write_q  <= allocate;
+      mshr_write_q <= alloc_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_write_line_q <= {set, victim_way};
+    tag_write_tag_q <= tag;
+    mshr_write_index_q <= free_mshr;
+    mshr_write_refill_q <= refill;
+    mshr_write_addr_q <= alloc_addr;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       touch_q <= 1'b0;
@@ -514,7 +701,13 @@ module bs_defect_tags
       join_write_q[stage_client] <= park_write;
       join_ready_q[stage_client] <= 1'b0;
       join_bad_q[stage_client] <= 1'b0;
-      join_mshr_q[stage_client] <= allocate ? free_mshr : fill_mshr;
+    end
+
+    // The fields of the stage's client are written while its record is free, which keeps their
+    // enables off the decision. A lookup that parks without a fill hit allocates, and a write-back
+    // owner never reads its register.
+    if (stage_valid_q && !join_waiting[stage_client]) begin
+      join_mshr_q[stage_client] <= fill_hit ? fill_mshr : free_mshr;
       join_line_q[stage_client] <= hit_line;
       join_key_q[stage_client] <= stage_key_q;
       join_tid_q[stage_client] <= stage_tid_q;
@@ -539,9 +732,6 @@ module bs_defect_tags
       mshr_valid_q <= mshr_valid_event;
       hold_q <= hold_event;
 
-      if (allocate) begin
-        line_state_q[{set, victim_way}] <= LINE_FILLING;
-      end
       if (alloc_valid) begin
         mshr_valid_q[free_mshr] <= 1'b1;
       end
@@ -558,11 +748,11 @@ module bs_defect_tags
   end
 
   always_ff @(posedge clk) begin
-    if (allocate) begin
-      line_tag_q[{set, victim_way}] <= tag;
+    if (tag_write_q) begin
+      line_tag_q[tag_write_line_q] <= tag_write_tag_q;
     end
-    if (alloc_valid) begin
-      mshr_addr_q[free_mshr] <= alloc_addr;
+    if (mshr_write_q) begin
+      mshr_addr_q[mshr_write_index_q] <= mshr_write_addr_q;
     end
     if (answer_start) begin
       hold_line_q <= answer_line;
