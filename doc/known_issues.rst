@@ -6,7 +6,7 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- Whole-block timing: synthesis of ``bs_ldpc_top`` at 480 MHz at the slow corner (``make synth SYNTH_TOP=bs_ldpc_top``) gives a worst setup slack of -356 ps before layout, all on one path family in the defect-map cache's tag stage, from the address stage register through the set decode, the tag and miss-register compares and the hit, join, miss or hold decision to the write enables of the line tags. The cache alone met 480 MHz with +6 ps before the join and write-back rules were added. This is the first attempt at the whole block with the cache and the learner. The tag stage must be split in the RTL, for example by reading and comparing the set one stage earlier and bypassing the decisions of the previous cycle.
+- Whole-block timing, after two attempts: synthesis of ``bs_ldpc_top`` at 480 MHz at the slow corner (``make synth SYNTH_TOP=bs_ldpc_top``) gives a worst setup slack of -210 ps and a total negative slack of -13.7 ns before layout. The worst path runs from the input port ``sense_req_ready``, whose late input delay is now a quarter of the period, through the scheduler's slot transitions into its completion-order FIFO. The first attempt with the cache and the learner in gave -356 ps in the defect-map cache's tag stage. The second moved the tag compares a stage earlier and writes tags and line state a cycle late with bypasses, which brought the tag stage to about -33 ps in the run that measured it. Figures move by tens of picoseconds between runs. The next steps are to take ``sense_req_ready`` out of the slot transitions (register the accept and apply it a cycle later) and to take the pending-write view out of the cache's pin and victim choice.
 
 Features not yet built
 ----------------------
@@ -24,6 +24,7 @@ Verification weaknesses
 - The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends, a learner lookup racing a prefetch into its set in ``learn_set_race``) are reached by choice of latencies, not forced at the cycle.
 - ``defect_eight_reads`` fills the eight miss-status registers with prefetches only, not with a mix of prefetches and lookups.
 - In ``learn_two_jobs`` the learner's commits keep the promoted set, so an expander that mixed old and new slots with the same promoted positions would pass.
+- The cache's tag stage now works on compares made a stage earlier and patched with the events of the previous and the current cycle. The cache tests pass, but a deliberately broken tag-match patch still passed the random, miss, full and in-flight tests, so not every bypass is exercised.
 - The cache testbench and its transaction model, and the learner testbench and its model, were each written by the unit's designer. The top-level defect and learner models were written apart from the RTL, but from the same specification text, so a rule misread the same way everywhere would pass.
 - The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one. No test makes two slots ask the formatter in the same cycle, so the lowest-slot rule is unchecked. The monitor does not check the learner's order.
 - ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Back-to-back frames give only a lower bound. The team's matrix stalls the decoder only at a frame switch after an early end, so only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.

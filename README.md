@@ -79,7 +79,7 @@ Each figure names the make target that measured it. The targets are the customer
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 71 against 63, 1.13 times | `make fer` |
 | frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 71 against 371 at w = 3.45, 0.19 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
-| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | -356 ps (missed, in the defect-map cache's tag stage), 330,197 cells, 140 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
+| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | -210 ps (missed after two attempts, from the input port `sense_req_ready` into the scheduler), 329,234 cells, 140 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +193 ps, 207,388 cells, 104 macros | `make synth` |
 
 The channel model note gives the FER study and the arithmetic it chose. The whole-block timing miss is listed in the known issues. Layout (`make pnr`) has not been run.
