@@ -28,6 +28,7 @@ Verification weaknesses
 - The cache testbench and its transaction model, and the learner testbench and its model, were each written by the unit's designer. The top-level defect and learner models were written apart from the RTL, but from the same specification text, so a rule misread the same way everywhere would pass.
 - The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one. No test makes two slots ask the formatter in the same cycle, so the lowest-slot rule is unchecked. The monitor does not check the learner's order.
 - ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Back-to-back frames give only a lower bound. The team's matrix stalls the decoder only at a frame switch after an early end, so only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
+- The register meetings are forced at the exact cycle by the five ``regs_meet_*`` tests. The matrix-write rows and the defect-map rows of the interface note's table of requests that meet are not, and a locked write meeting a job start is tested only as a locked write right after a submit.
 - Statistic saturation is tested by preloading the counters inside the register block. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
 - ``dec_flip`` searches its frames when it runs, over 2-bit reads with the default tables and offset 0 only.
 - Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. Its control is refuted on the miter's internal assertion, not at an output port. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
