@@ -24,7 +24,7 @@ class Test:
     top: str
     seed: int
     plusargs: list = field(default_factory=list)
-    xfail: bool = False
+    xfail: tuple = ()  # simulators in which the test is a known failure
     random_init: str = ""  # module started from random state in the simulator
 
 
@@ -44,11 +44,19 @@ def parse_list(path):
         if not line:
             continue
         words = line.split()
-        xfail = words[-1] == "xfail"
+        # "xfail" marks a known failure in both simulators, "xfail=verilator" in one only.
+        xfail = ()
+        if words[-1] == "xfail":
+            xfail = ("sim", "verilator")
+        elif words[-1].startswith("xfail="):
+            xfail = tuple(words[-1].split("=", 1)[1].split(","))
+            if any(name not in ("sim", "verilator") for name in xfail):
+                errors.append(f"{path}:{number}: unknown simulator in '{words[-1]}'")
+                continue
         if xfail:
             words = words[:-1]
         if len(words) < 4:
-            errors.append(f"{path}:{number}: expected 'name filelist top seed [+plusargs] [xfail]'")
+            errors.append(f"{path}:{number}: expected 'name filelist top seed [+plusargs] [xfail[=SIMULATOR]]'")
             continue
         name, filelist, top, seed = words[:4]
         plusargs = [word for word in words[4:] if not word.startswith("random_init=")]
@@ -99,7 +107,7 @@ def run_command(command, log_path, timeout, cwd):
     return code, text, time.monotonic() - start
 
 
-def judge(test, code, text, seconds):
+def judge(test, code, text, seconds, simulator):
     if code is None:
         passed, reason = False, "time-out"
     elif code != 0:
@@ -110,7 +118,7 @@ def judge(test, code, text, seconds):
         passed, reason = False, "no TEST PASSED line"
     else:
         passed, reason = True, ""
-    if test.xfail:
+    if simulator in test.xfail:
         return Outcome("XPASS" if passed else "XFAIL", reason if not passed else "known failure passed",
                        seconds)
     return Outcome("PASS" if passed else "FAIL", reason, seconds)
@@ -154,7 +162,7 @@ class Runner:
         log = self.logs / f"{test.name}.sim.log"
         code, text, seconds = run_command(self.simulator_command(test), log, self.args.timeout,
                                           self.root)
-        self.report(test, "sim", judge(test, code, text, seconds))
+        self.report(test, "sim", judge(test, code, text, seconds, "sim"))
 
     def simulator_group(self, tests, pool):
         # The first run fills the build cache and later seeds reuse it.
@@ -178,7 +186,7 @@ class Runner:
 
     def run_verilator(self, test, binary, build_reason):
         if binary is None:
-            self.report(test, "verilator", Outcome("XFAIL" if test.xfail else "FAIL", build_reason, 0.0))
+            self.report(test, "verilator", Outcome("XFAIL" if "verilator" in test.xfail else "FAIL", build_reason, 0.0))
             return
         command = [str(binary), f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2",
                    *test.plusargs]
@@ -188,7 +196,7 @@ class Runner:
             command.append(f"+verilator+coverage+file+{data}")
         log = self.logs / f"{test.name}.verilator.log"
         code, text, seconds = run_command(command, log, self.args.timeout, self.root)
-        self.report(test, "verilator", judge(test, code, text, seconds))
+        self.report(test, "verilator", judge(test, code, text, seconds, "verilator"))
 
     def verilator_group(self, tests, pool, jobs):
         binary, reason = self.verilator_build(tests[0], jobs)

@@ -43,7 +43,7 @@ def read_tests(path):
     for raw in Path(path).read_text().splitlines():
         words = raw.split("#", 1)[0].split()
         if len(words) >= 4:
-            if words[-1] == "xfail":
+            if words[-1] == "xfail" or words[-1].startswith("xfail="):
                 words = words[:-1]
             tests[words[0]] = {"filelist": words[1], "top": words[2], "seed": words[3],
                                "plusargs": words[4:]}
