@@ -8,6 +8,11 @@ Missed targets
 
 - Whole-block timing, after two attempts: synthesis of ``bs_ldpc_top`` at 480 MHz at the slow corner (``make synth SYNTH_TOP=bs_ldpc_top``) gives a worst setup slack of -210 ps and a total negative slack of -13.7 ns before layout. The worst path runs from the input port ``sense_req_ready``, whose late input delay is now a quarter of the period, through the scheduler's slot transitions into its completion-order FIFO. The first attempt with the cache and the learner in gave -356 ps in the defect-map cache's tag stage. The second moved the tag compares a stage earlier and writes tags and line state a cycle late with bypasses, which brought the tag stage to about -33 ps in the run that measured it. Figures move by tens of picoseconds between runs. The next steps are to take ``sense_req_ready`` out of the slot transitions (register the accept and apply it a cycle later) and to take the pending-write view out of the cache's pin and victim choice.
 
+Failing tests
+-------------
+
+- ``learn_parity_columns`` (xfail in Verilator only): in Verilator the fifth job's decode fails on the simulator's own random stream, and the block and the model agree that it is uncorrectable, so the test's own condition that every job of the page decodes does not hold at its error rate. It passes in the simulator. Its stimulus must be retuned so that the condition holds whatever the random stream.
+
 Features not yet built
 ----------------------
 
