@@ -35,54 +35,8 @@ module bs_defect_fill
     output logic [            LINE_W-1:0] done_line
 );
 
-  localparam int unsigned CRC_W = 16;
-  localparam logic [CRC_W-1:0] CRC_POLY = 16'h1021;
-  localparam logic [CRC_W-1:0] CRC_INITIAL = '1;
   localparam int unsigned CRC_LSB = 112;
   localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(ENTRY_BEATS - 1);
-
-  // CRC MATRICES
-  typedef logic [CRC_W-1:0][CRC_W-1:0] state_matrix_t;  // [result bit][register bit]
-  typedef logic [CRC_W-1:0][AXI_DATA_W-1:0] data_matrix_t;  // [result bit][data bit]
-
-  function automatic logic [CRC_W-1:0] serial_update(logic [CRC_W-1:0] state,
-                                                     logic [AXI_DATA_W-1:0] data);
-    logic feedback;
-    for (int byte_index = 0; byte_index < AXI_DATA_W / 8; byte_index++) begin
-      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
-        feedback = state[CRC_W-1] ^ data[8*byte_index+bit_index];
-        state = (state << 1) ^ (feedback ? CRC_POLY : '0);
-      end
-    end
-    return state;
-  endfunction
-
-  function automatic state_matrix_t state_matrix();
-    state_matrix_t matrix;
-    logic [CRC_W-1:0] column;
-    for (int input_bit = 0; input_bit < CRC_W; input_bit++) begin
-      column = serial_update(CRC_W'(1) << input_bit, '0);
-      for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
-        matrix[result_bit][input_bit] = column[result_bit];
-      end
-    end
-    return matrix;
-  endfunction
-
-  function automatic data_matrix_t data_matrix();
-    data_matrix_t matrix;
-    logic [CRC_W-1:0] column;
-    for (int input_bit = 0; input_bit < AXI_DATA_W; input_bit++) begin
-      column = serial_update('0, AXI_DATA_W'(1) << input_bit);
-      for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
-        matrix[result_bit][input_bit] = column[result_bit];
-      end
-    end
-    return matrix;
-  endfunction
-
-  localparam state_matrix_t STATE_MATRIX = state_matrix();
-  localparam data_matrix_t DATA_MATRIX = data_matrix();
 
   // REGISTER STATE
   logic        [NUM_MSHRS-1:0]                   active_q;
@@ -96,8 +50,8 @@ module bs_defect_fill
   logic        [NUM_MSHRS-1:0]                   header_valid_q;
   logic        [NUM_MSHRS-1:0][SLOT_COUNT_W-1:0] count_q;
   logic        [NUM_MSHRS-1:0][  POSITION_W-1:0] last_position_q;
-  logic        [NUM_MSHRS-1:0][       CRC_W-1:0] stored_crc_q;
-  logic        [NUM_MSHRS-1:0][       CRC_W-1:0] crc_q;
+  logic        [NUM_MSHRS-1:0][       CRC16_W-1:0] stored_crc_q;
+  logic        [NUM_MSHRS-1:0][       CRC16_W-1:0] crc_q;
 
   // READ ADDRESS
   logic              ar_valid_q;
@@ -205,8 +159,8 @@ module bs_defect_fill
   // The data term is shared, because only one beat arrives a cycle. The CRC field of the header is
   // taken as zero.
   logic [AXI_DATA_W-1:0] crc_data;
-  logic [     CRC_W-1:0] data_term;
-  logic [     CRC_W-1:0] data_term_q;
+  logic [     CRC16_W-1:0] data_term;
+  logic [     CRC16_W-1:0] data_term_q;
   logic                  term_valid_q;
   logic                  term_last_q;
   logic [    MSHR_W-1:0] term_mshr_q;
@@ -214,10 +168,10 @@ module bs_defect_fill
   always_comb begin
     crc_data = r_data_q;
     if (r_beat_q == '0) begin
-      crc_data[CRC_LSB+:CRC_W] = '0;
+      crc_data[CRC_LSB+:CRC16_W] = '0;
     end
-    for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
-      data_term[result_bit] = ^(DATA_MATRIX[result_bit] & crc_data);
+    for (int result_bit = 0; result_bit < CRC16_W; result_bit++) begin
+      data_term[result_bit] = ^(CRC16_DATA_MATRIX[result_bit] & crc_data);
     end
   end
 
@@ -238,11 +192,11 @@ module bs_defect_fill
     end
   end
 
-  logic [CRC_W-1:0] state_term;
+  logic [CRC16_W-1:0] state_term;
 
   always_comb begin
-    for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
-      state_term[result_bit] = ^(STATE_MATRIX[result_bit] & crc_q[term_mshr_q]);
+    for (int result_bit = 0; result_bit < CRC16_W; result_bit++) begin
+      state_term[result_bit] = ^(CRC16_STATE_MATRIX[result_bit] & crc_q[term_mshr_q]);
     end
   end
 
@@ -349,7 +303,7 @@ module bs_defect_fill
       for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
         beat_q[mshr] <= '0;
         bad_q[mshr]  <= 1'b0;
-        crc_q[mshr]  <= CRC_INITIAL;
+        crc_q[mshr]  <= CRC16_INITIAL;
       end
     end else begin
       if (own_beat) begin
@@ -365,7 +319,7 @@ module bs_defect_fill
       if (done_q) begin
         beat_q[done_mshr_q] <= '0;
         bad_q[done_mshr_q]  <= 1'b0;
-        crc_q[done_mshr_q]  <= CRC_INITIAL;
+        crc_q[done_mshr_q]  <= CRC16_INITIAL;
       end
     end
   end

@@ -78,6 +78,56 @@ package bs_defect_pkg;
     ENTRY_BAD     = 2'd2
   } entry_outcome_e;
 
+  // CRC-16 UPDATE
+  // CRC-16/CCITT-FALSE over one 128-bit beat, byte 0 first and each byte MSB first. The update is
+  // linear, so it is split into a register part and a data part whose columns are worked out at
+  // elaboration.
+  localparam int unsigned CRC16_W = 16;
+  localparam logic [CRC16_W-1:0] CRC16_POLY = 16'h1021;
+  localparam logic [CRC16_W-1:0] CRC16_INITIAL = '1;
+
+  typedef logic [CRC16_W-1:0][CRC16_W-1:0] crc16_state_matrix_t;  // [result bit][register bit]
+  typedef logic [CRC16_W-1:0][AXI_DATA_W-1:0] crc16_data_matrix_t;  // [result bit][data bit]
+
+  function automatic logic [CRC16_W-1:0] crc16_serial(logic [CRC16_W-1:0] state,
+                                                      logic [AXI_DATA_W-1:0] data);
+    logic feedback;
+    for (int byte_index = 0; byte_index < AXI_DATA_W / 8; byte_index++) begin
+      for (int bit_index = 7; bit_index >= 0; bit_index--) begin
+        feedback = state[CRC16_W-1] ^ data[8*byte_index+bit_index];
+        state = (state << 1) ^ (feedback ? CRC16_POLY : '0);
+      end
+    end
+    return state;
+  endfunction
+
+  function automatic crc16_state_matrix_t crc16_state_matrix();
+    crc16_state_matrix_t matrix;
+    logic [CRC16_W-1:0] column;
+    for (int input_bit = 0; input_bit < CRC16_W; input_bit++) begin
+      column = crc16_serial(CRC16_W'(1) << input_bit, '0);
+      for (int result_bit = 0; result_bit < CRC16_W; result_bit++) begin
+        matrix[result_bit][input_bit] = column[result_bit];
+      end
+    end
+    return matrix;
+  endfunction
+
+  function automatic crc16_data_matrix_t crc16_data_matrix();
+    crc16_data_matrix_t matrix;
+    logic [CRC16_W-1:0] column;
+    for (int input_bit = 0; input_bit < AXI_DATA_W; input_bit++) begin
+      column = crc16_serial('0, AXI_DATA_W'(1) << input_bit);
+      for (int result_bit = 0; result_bit < CRC16_W; result_bit++) begin
+        matrix[result_bit][input_bit] = column[result_bit];
+      end
+    end
+    return matrix;
+  endfunction
+
+  localparam crc16_state_matrix_t CRC16_STATE_MATRIX = crc16_state_matrix();
+  localparam crc16_data_matrix_t CRC16_DATA_MATRIX = crc16_data_matrix();
+
   // TABLE INDEX
   function automatic logic [HASH_W-1:0] key_hash(logic [KEY_W-1:0] key);
     return HASH_W'(key ^ (key >> 10) ^ (key >> 20));
@@ -86,8 +136,10 @@ package bs_defect_pkg;
   function automatic entry_addr_t entry_addr(
       logic [AXI_ADDR_W-1:0] base, logic [DEFECT_SIZE_W-1:0] size_log2, logic [KEY_W-1:0] key);
     logic [HASH_W-1:0] index_mask;
+    logic [HASH_W-1:0] index;
     index_mask = (size_log2 >= DEFECT_SIZE_W'(HASH_W)) ? '1 : ~({HASH_W{1'b1}} << size_log2);
-    return entry_addr_t'(base >> ENTRY_STRIDE_LOG2) + entry_addr_t'(key_hash(key) & index_mask);
+    index = key_hash(key) & index_mask;
+    return entry_addr_t'(base >> ENTRY_STRIDE_LOG2) + entry_addr_t'(index);
   endfunction
 
 endpackage

@@ -8,7 +8,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/bs_pkg.sv"
 lint_off -rule UNDRIVEN -file "*rtl/bs_*_if.sv"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/bs_*_if.sv"
 
-// The defect package also serves the scheduler and the learner, and its entry address function
-// widens the masked 20-bit hash to the 31-bit entry address on purpose.
+// The defect package also serves the scheduler and the learner, which use only part of it.
 lint_off -rule UNUSEDPARAM -file "*rtl/bs_defect_pkg.sv"
-lint_off -rule WIDTHEXPAND -file "*rtl/bs_defect_pkg.sv" -lines 90
