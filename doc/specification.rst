@@ -53,7 +53,7 @@ Code and number formats
    * - information block
      - 4,092 user bytes followed by their CRC-32, 4,096 bytes
    * - bit position
-     - bit (c, j), lane j of block column c, is position 256 c + j
+     - bit (c, j), lane j of block column c, is position Z c + j
    * - channel LLR
      - 4-bit two's complement, -7 to 7, positive means bit 0, zero means erased (a table entry of -8 is reserved and decodes as given under Arithmetic)
    * - APP value
@@ -348,7 +348,7 @@ The learner runs after the output packet of a job that completed OK with learnin
 2. It scans the slot's planes column by column, starting at the entry's next scan column c0 and wrapping through all 144 columns. A position is evidence when D is clear (every read of the job agreed), the latest read's H differs from X, and, when the latest read was soft, the mapper's table for the job's page type and that read mode gives the position's index a magnitude of at least ``LEARN_CFG.RELIABILITY``. After a hard read every position that meets the first two conditions is evidence.
 3. Each used slot of the entry is updated. With evidence at its position and H equal to its stuck value, the count grows by one (saturating) and the age is cleared. With evidence and H different, the slot takes H as its stuck value with count 1 and age 0. Without evidence a promoted slot is unchanged, and an unpromoted slot ages by one (saturating) and is dropped when its new age is at least ``LEARN_CFG.AGE_LIMIT``, so a limit of 0 drops it at once. A ``PROMOTE`` of 0 promotes every slot. A correct read never counts against a slot, because a stuck cell can match the written data.
 4. Evidence at positions that are not in the entry gives new slots with stuck value H, count 1 and age 0. At most 64 are taken a job, the first in scan order from c0.
-5. When more than 64 slots remain, the survivors are chosen by promoted first, then higher count, then lower age, then earlier position in this job's scan order, that is lower (position - 256 c0) mod 36,864. The overflow count grows by the number dropped here, saturating. Slots dropped for age are not counted. Ties are broken in scan order rather than by plain position because at a high error rate every job fills the list with new slots of equal rank, and a plain position order would then keep the low columns for ever and never learn a stuck cell in the highest columns (DR5).
+5. When more than 64 slots remain, the survivors are chosen by promoted first, then higher count, then lower age, then earlier position in this job's scan order, that is lower (position - Z c0) mod n. The overflow count grows by the number dropped here, saturating. Slots dropped for age are not counted. Ties are broken in scan order rather than by plain position because at a high error rate every job fills the list with new slots of equal rank, and a plain position order would then keep the low columns for ever and never learn a stuck cell in the highest columns (DR5).
 6. The new entry holds the key, the valid bit, the survivors in ascending position, the overflow count and next scan column (c0 + 1) mod 144, with its CRC-16. An absent entry that gains no slot is not written, and the update is abandoned.
 7. To commit, the cache waits until no reader holds the line, then writes the new beats into it and writes the entry back to DRAM with one burst of 17 beats. From the first beat written into the line until the write response, lookups of the line wait. An OKAY response counts in ``LEARN_COMMITS`` and sets the job's learned flag. An error response invalidates the line, counts in ``LEARN_ERRORS`` and leaves the flag clear.
 

@@ -36,6 +36,7 @@ module bs_learn_lists
     output logic [SLOT_COUNT_W-1:0]                      merged_count
 );
 
+  localparam int unsigned LANE_W = $clog2(Z);
   localparam logic [HIT_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [AGE_W-1:0] AGE_MAX = '1;
 
@@ -131,7 +132,7 @@ module bs_learn_lists
   always_ff @(posedge clk) begin
     if (init) begin
       for (int index = 0; index < ENTRY_SLOTS; index++) begin
-        old_wrapped_q[index] <= old_slot_q[index].position[POSITION_W-1-:COL_W] < first_column;
+        old_wrapped_q[index] <= old_slot_q[index].position[LANE_W+:COL_W] < first_column;
       end
     end
   end

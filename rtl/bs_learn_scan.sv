@@ -28,9 +28,9 @@ module bs_learn_scan
   localparam int unsigned FIFO_DEPTH = 4;  // covers the issue-to-pop round trip
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
-  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUP_W = (Z < 16) ? Z : 16;
   localparam int unsigned GROUPS = Z / GROUP_W;
-  localparam int unsigned GROUP_INDEX_W = $clog2(GROUPS);
+  localparam int unsigned GROUP_INDEX_W = (GROUPS > 1) ? $clog2(GROUPS) : 1;
   localparam int unsigned GROUP_LANE_W = $clog2(GROUP_W);
   localparam int unsigned LANE_W = $clog2(Z);
   localparam int unsigned SCAN_COUNT_W = $clog2(NUM_COLS + 1);
@@ -76,7 +76,7 @@ module bs_learn_scan
   assign slot.we = 1'b0;
   assign slot.slot = slot_id;
   assign slot.planes = READ_PLANES;
-  assign slot.addr = probe_issue ? probe_position[POSITION_W-1:LANE_W] : scan_column_q;
+  assign slot.addr = probe_issue ? probe_position[LANE_W+:COL_W] : scan_column_q;
   assign slot.wdata = '0;
 
   always_ff @(posedge clk) begin
@@ -228,7 +228,7 @@ module bs_learn_scan
 
   // EXTRACTOR
   // The lowest evidence lane of the held column is taken every cycle. The search is split into
-  // 16-lane groups so that finding and clearing a lane stays a short path.
+  // groups of 16 lanes so that finding and clearing a lane stays a short path.
   logic                                      extract_valid_q;
   logic [GROUPS-1:0][GROUP_W-1:0]            extract_evidence_q;
   logic [GROUPS-1:0][GROUP_W-1:0]            extract_hard_q;
@@ -296,6 +296,7 @@ module bs_learn_scan
   end
 
   // TAKEN LANE
+  logic [LANE_W-1:0]        taken_lane;
   logic                     taken_valid_q;
   logic [POSITION_W-1:0]    taken_position_q;
   logic [GROUP_W-1:0]       taken_hard_group_q;
@@ -309,8 +310,11 @@ module bs_learn_scan
     end
   end
 
+  // Z is a power of two, so position c Z + j is the column above the lane.
+  assign taken_lane = LANE_W'(GROUP_W * first_index) | LANE_W'(group_low[first_index]);
+
   always_ff @(posedge clk) begin
-    taken_position_q   <= {extract_column_q, first_index, group_low[first_index]};
+    taken_position_q   <= POSITION_W'({extract_column_q, taken_lane});
     taken_hard_group_q <= extract_hard_q[first_index];
     taken_wrapped_q    <= extract_column_q < first_column;
   end
@@ -347,5 +351,12 @@ module bs_learn_scan
   assign pipe_busy = read1_valid_q || read2_valid_q || probe3_valid_q || fifo_count_q != '0 ||
       extract_valid_q || taken_valid_q || filter_valid_q;
   assign busy = active_q;
+
+  // UNUSED
+  // Positions of a checked entry are under the code length, so the bits above the column are zero
+  // at a reduced Z.
+  logic unused_position;
+
+  assign unused_position = ^probe_position;
 
 endmodule
