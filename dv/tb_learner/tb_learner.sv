@@ -93,8 +93,15 @@ module tb_learner;
 
   function automatic logic [Z-1:0] random_word();
     logic [Z-1:0] word;
-    for (int part = 0; part < Z / 32; part++) word[32*part+:32] = $urandom;
+    word = '0;
+    for (int part = 0; 32 * part < Z; part++) word |= Z'($urandom) << (32 * part);
     return word;
+  endfunction
+
+  // A position written for Z = 256 keeps its column and takes its lane modulo Z, so the fixed
+  // cases of the tests run at every circulant size.
+  function automatic int fold(int position);
+    return (position / 256) * Z + (position % 256) % Z;
   endfunction
 
   // Clean read: H equals X everywhere, D clear, S1 and S2 random.
@@ -551,6 +558,7 @@ module tb_learner;
   task automatic test_promote();
     int stuck_cells[5] = '{3, 4100, 9000, 20000, 36863};
     bit values[5] = '{1, 0, 1, 1, 0};
+    foreach (stuck_cells[item]) stuck_cells[item] = fold(stuck_cells[item]);
     dram_valid = 0;
     for (int round = 1; round <= 4; round++) begin
       clean_planes(round % NUM_SLOTS);
@@ -570,73 +578,74 @@ module tb_learner;
 
   task automatic test_match_data();
     empty_entry(5);
-    dram_entry.slots[0] = slot_value(1000, 1, 2, 0);
-    dram_entry.slots[1] = slot_value(2000, 0, 6, 3);
-    dram_entry.slots[2] = slot_value(3000, 1, 1, 1);
+    dram_entry.slots[0] = slot_value(fold(1000), 1, 2, 0);
+    dram_entry.slots[1] = slot_value(fold(2000), 0, 6, 3);
+    dram_entry.slots[2] = slot_value(fold(3000), 1, 1, 1);
     dram_entry.count = 3;
     for (int round = 1; round <= 3; round++) begin
       clean_planes(0);
       // the stuck cells read their stuck value, and so does the decoded data
-      set_match(0, 1000, 1);
-      set_match(0, 2000, 0);
-      set_match(0, 3000, 1);
-      set_error(0, 500, 1);
+      set_match(0, fold(1000), 1);
+      set_match(0, fold(2000), 0);
+      set_match(0, fold(3000), 1);
+      set_error(0, fold(500), 1);
       job(0);
-      expect_slot("unpromoted", 1000, 1, 2, round);
-      expect_slot("promoted", 2000, 0, 6, 3);
-      expect_slot("unpromoted", 3000, 1, 1, 1 + round);
-      expect_slot("new", 500, 1, round, 0);
+      expect_slot("unpromoted", fold(1000), 1, 2, round);
+      expect_slot("promoted", fold(2000), 0, 6, 3);
+      expect_slot("unpromoted", fold(3000), 1, 1, 1 + round);
+      expect_slot("new", fold(500), 1, round, 0);
     end
   endtask
 
   task automatic test_opposite();
     empty_entry(0);
-    dram_entry.slots[0] = slot_value(700, 0, 5, 2);
-    dram_entry.slots[1] = slot_value(800, 1, 15, 0);
-    dram_entry.slots[2] = slot_value(900, 1, 2, 4);
+    dram_entry.slots[0] = slot_value(fold(700), 0, 5, 2);
+    dram_entry.slots[1] = slot_value(fold(800), 1, 15, 0);
+    dram_entry.slots[2] = slot_value(fold(900), 1, 2, 4);
     dram_entry.count = 3;
     clean_planes(1);
-    set_error(1, 700, 1);
-    set_error(1, 800, 1);
-    set_error(1, 900, 0);
+    set_error(1, fold(700), 1);
+    set_error(1, fold(800), 1);
+    set_error(1, fold(900), 0);
     job(1);
-    expect_slot("opposite", 700, 1, 1, 0);
-    expect_slot("saturated", 800, 1, 15, 0);
-    expect_slot("opposite", 900, 0, 1, 0);
+    expect_slot("opposite", fold(700), 1, 1, 0);
+    expect_slot("saturated", fold(800), 1, 15, 0);
+    expect_slot("opposite", fold(900), 0, 1, 0);
     clean_planes(1);
-    set_error(1, 700, 0);
+    set_error(1, fold(700), 0);
     job(1, READ_SOFT3, PAGE_UPPER);
   endtask
 
   task automatic test_ageing();
     cfg.age_limit = 4'd4;
     empty_entry(10);
-    dram_entry.slots[0] = slot_value(100, 1, 1, 0);
-    dram_entry.slots[1] = slot_value(200, 0, 2, 2);
-    dram_entry.slots[2] = slot_value(300, 1, 3, 14);
-    dram_entry.slots[3] = slot_value(400, 1, 0, 3);
+    dram_entry.slots[0] = slot_value(fold(100), 1, 1, 0);
+    dram_entry.slots[1] = slot_value(fold(200), 0, 2, 2);
+    dram_entry.slots[2] = slot_value(fold(300), 1, 3, 14);
+    dram_entry.slots[3] = slot_value(fold(400), 1, 0, 3);
     dram_entry.count = 4;
+    sort_dram_entry();
     for (int round = 1; round <= 5; round++) begin
       clean_planes(2);
       job(2);
-      if (round < 4) expect_slot("ageing", 100, 1, 1, round);
-      else expect_absent_slot("aged out", 100);
-      if (round < 2) expect_slot("ageing", 200, 0, 2, 2 + round);
-      else expect_absent_slot("aged out", 200);
-      expect_slot("promoted", 300, 1, 3, 14);
-      expect_absent_slot("aged out", 400);
+      if (round < 4) expect_slot("ageing", fold(100), 1, 1, round);
+      else expect_absent_slot("aged out", fold(100));
+      if (round < 2) expect_slot("ageing", fold(200), 0, 2, 2 + round);
+      else expect_absent_slot("aged out", fold(200));
+      expect_slot("promoted", fold(300), 1, 3, 14);
+      expect_absent_slot("aged out", fold(400));
     end
     // an entry of promoted slots at the limit of 15 ages
     cfg.age_limit = 4'd15;
     cfg.promote_threshold = 4'd15;
     empty_entry(143);
-    dram_entry.slots[0] = slot_value(36000, 1, 14, 14);
-    dram_entry.slots[1] = slot_value(36001, 1, 14, 13);
+    dram_entry.slots[0] = slot_value(fold(36000), 1, 14, 14);
+    dram_entry.slots[1] = slot_value(fold(36001), 1, 14, 13);
     dram_entry.count = 2;
     clean_planes(2);
     job(2);
-    expect_absent_slot("age 15", 36000);
-    expect_slot("age 14", 36001, 1, 14, 14);
+    expect_absent_slot("age 15", fold(36000));
+    expect_slot("age 14", fold(36001), 1, 14, 14);
     if (dram_entry.next_column != 0) begin
       $error("next scan column %0d after 143", dram_entry.next_column);
       errors++;
@@ -646,6 +655,9 @@ module tb_learner;
   task automatic test_capacity();
     int overflow_before;
     int old_positions[$];
+    int wrap_first;
+    int wrap_stride;
+    int wrap_column;
     // full entry with a spread of ranks
     random_entry(64, 40);
     dram_entry.overflow = 100;
@@ -686,7 +698,12 @@ module tb_learner;
     cfg.promote_threshold = 4'd3;
 
     // equal ranks across the wrap, kept in scan order from column 140
-    empty_entry(140);
+    // At a small Z the new slots start lower so that they stay in the code, and the scan start
+    // moves down to keep them past it.
+    wrap_stride = (2 * Z >= 200) ? 5 : 1;
+    wrap_first = (2 * Z >= 40 * wrap_stride) ? 142 * Z : CODE_BITS - 40;
+    wrap_column = (wrap_first / Z < 140) ? wrap_first / Z : 140;
+    empty_entry(wrap_column);
     for (int index = 0; index < 40; index++) begin
       dram_entry.slots[index] = slot_value(3 * Z + 2 * index, 0, 2, 4);
     end
@@ -694,11 +711,11 @@ module tb_learner;
     clean_planes(0);
     for (int index = 0; index < 40; index++) begin
       set_error(0, 3 * Z + 2 * index, 1);
-      set_error(0, 142 * Z + 5 * index, 1);
+      set_error(0, wrap_first + wrap_stride * index, 1);
     end
     job(0);
     for (int index = 0; index < 40; index++) begin
-      expect_slot("scan order tie", 142 * Z + 5 * index, 1, 1, 0);
+      expect_slot("scan order tie", wrap_first + wrap_stride * index, 1, 1, 0);
       if (index < 24) expect_slot("scan order tie", 3 * Z + 2 * index, 1, 1, 0);
       else expect_absent_slot("scan order tie", 3 * Z + 2 * index);
     end
@@ -964,7 +981,8 @@ module tb_learner;
       $error("no job ran");
       errors++;
     end
-    $display("%0d jobs, %0d commits, %0d abandons", jobs_run, commits_seen, abandons_seen);
+    $display("Z = %0d, %0d jobs, %0d commits, %0d abandons", Z, jobs_run, commits_seen,
+             abandons_seen);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
