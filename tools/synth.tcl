@@ -1,7 +1,25 @@
-# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS]
+# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-proof]
 lassign $argv top file_list out_dir sdc_file threads
 if {$threads eq ""} {
   set threads 8
+}
+set defines {}
+set proof 0
+set options [lrange $argv 5 end]
+while {[llength $options]} {
+  set options [lassign $options option]
+  switch -- $option {
+    -define {
+      set options [lassign $options value]
+      lappend defines $value
+    }
+    -proof {
+      set proof 1
+    }
+    default {
+      error "synth.tcl: unknown option $option"
+    }
+  }
 }
 file mkdir $out_dir
 
@@ -56,8 +74,16 @@ set read_options [list -top $top]
 foreach dir $includes {
   lappend read_options -include $dir
 }
+foreach define $defines {
+  lappend read_options -define $define
+}
 read_rtl {*}$read_options {*}$sources
 set_thread_count $threads
+
+# A netlist for the equivalence checker keeps every register in the polarity of the source.
+if {$proof} {
+  set_design_rules -same_polarity
+}
 
 # CONSTRAINTS
 read_sdc $sdc_file
@@ -67,7 +93,13 @@ if {[llength $reset]} {
 }
 
 # BUILD
-synthesize -goal balanced
+# A netlist for the equivalence checker comes with the inner stages and the word-level reference.
+if {$proof} {
+  synthesize -goal balanced -stages $out_dir/stages
+  write_reference -findings $out_dir/$top.ref.findings $out_dir/$top.ref.v
+} else {
+  synthesize -goal balanced
+}
 write_verilog $out_dir/$top.v
 
 # REPORTS

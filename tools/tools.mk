@@ -5,6 +5,8 @@ SIM_FLAGS ?= --timescale 1ns/1ps
 SIM_COMMAND = $(SIM) sim $(SIM_FLAGS) -f {filelist} --top {top} --seed {seed} --cache {cache} {plusargs}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 SIM_LINT_COMMAND = $(SIM) sim $(SIM_FLAGS) --lint-only -f {filelist} --top {top}
+# A netlist with the cell models, from unknown state: $(call GATE_SIM_RUN,FILE_LIST,TOP,SEED,PLUSARGS)
+GATE_SIM_RUN = $(SIM) sim $(SIM_FLAGS) -nospecify -f $(1) --top $(2) --seed $(3) $(4)
 
 # SYNTHESIS
 SYNTH ?= gatesyn
@@ -15,6 +17,8 @@ ELAB_RUN = tools/elab.sh
 # ROUTER
 ROUTER ?= laypnr
 ROUTER_EXE = $(shell command -v $(ROUTER))
+# One build through synthesis, the OpenROAD flow on the router, the layout checks and the proof.
+PNR_RUN = tools/pnr.sh
 
 # EQUIVALENCE CHECKER
 EQCHECK ?= eqcheck

@@ -1,0 +1,129 @@
+#!/usr/bin/env bash
+# Usage: tools/pnr.sh NAME TOP Z OUT_DIR CORES [STEPS]
+# Synthesis, the OpenROAD flow on laypnr, the layout checks and the eqcheck proof of one build. STEPS
+# (default "synth layout proof") reruns later steps on an earlier run's files.
+set -euo pipefail
+
+name=$1
+top=$2
+size=$3
+out_dir=$4
+cores=$5
+steps=${6:-synth layout proof}
+
+step() {
+  [[ " $steps " == *" $1 "* ]]
+}
+
+repo=$(pwd -P)
+list=rtl/$top.f
+for tool in gatesyn laypnr eqcheck; do
+  command -v "$tool" >/dev/null || { echo "pnr $name: $tool not found" >&2; exit 1; }
+done
+[ -f "$list" ] || { echo "pnr $name: $list not found" >&2; exit 1; }
+[ -d "${FLOW_HOME:-}" ] || { echo "pnr $name: FLOW_HOME is not set" >&2; exit 1; }
+
+step synth && rm -rf "$out_dir"
+mkdir -p "$out_dir"
+out_dir=$(cd "$out_dir" && pwd -P)
+synth_dir=$out_dir/synth
+flow_dir=$out_dir/flow
+proof_dir=$out_dir/proof
+summary=$out_dir/summary.txt
+results=$flow_dir/results/asap7/$top/base
+reports=$flow_dir/reports/asap7/$top/base
+stage_start=$(date +%s)
+status=0
+
+elapsed() {
+  local now
+  now=$(date +%s)
+  echo "$1 $((now - stage_start)) s" >> "$out_dir/times.txt"
+  stage_start=$now
+}
+
+# SYNTHESIS
+if step synth; then
+echo "pnr $name: synthesis of $top at Z = $size"
+gatesyn tools/synth.tcl "$top" "$list" "$synth_dir" syn/constraints.sdc "$cores" -define "BS_Z=$size" -proof \
+  > "$out_dir/synth.log" 2>&1 || { tail -20 "$out_dir/synth.log"; exit 1; }
+elapsed synthesis
+{
+  echo "build $name: $top at Z = $size"
+  sed -n 's/^cells /synthesized cells: /p; s/^macros /macros: /p; s/^worst_setup_slack_ps /synthesis worst setup slack, slow corner: /p' \
+    "$synth_dir/summary.txt"
+} > "$summary.synth"
+fi
+cp "$summary.synth" "$summary"
+
+# LAYOUT
+if step layout; then
+echo "pnr $name: layout"
+rm -rf "$flow_dir"
+if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" DESIGN_NAME="$top" \
+  SYNTH_NETLIST_FILES="$synth_dir/$top.v" WORK_HOME="$flow_dir" OPENROAD_EXE="$(command -v laypnr)" \
+  NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
+  elapsed layout
+  tail -30 "$out_dir/flow.log"
+  echo "pnr $name: the flow failed, see $out_dir/flow.log" >&2
+  exit 1
+fi
+elapsed layout
+fi
+
+# CHECKS
+echo "pnr $name: layout checks"
+python3 syn/check_layout.py "$reports" --corners WC BC --summary "$out_dir/checks.txt" || status=1
+cat "$out_dir/checks.txt" >> "$summary" 2>/dev/null || echo "layout checks: no figures" >> "$summary"
+
+# EQUIVALENCE
+# eqcheck refuses inputs in its working folder and paths through links, so the inputs lie one folder
+# below the real folder it runs in.
+if step proof; then
+echo "pnr $name: equivalence of the routed netlist"
+rm -rf "$proof_dir"
+mkdir -p "$proof_dir/in"
+cp "$synth_dir/$top.ref.v" "$synth_dir/$top.ref.v.boxes" "$results/6_final.v" "$proof_dir/in/"
+cp -r "$synth_dir/stages" "$proof_dir/in/stages"
+# The slow-corner Liberty files of the standard cells and of every macro with a model.
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=()
+for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
+  $(for model in rtl/macros/fake*.sv; do echo "$lib_dir/$(basename "$model" .sv).lib"; done); do
+  base=$(basename "$lib" .gz)
+  case $lib in
+    *.gz) gunzip -c "$lib" > "$proof_dir/in/$base" ;;
+    *) cp "$lib" "$proof_dir/in/$base" ;;
+  esac
+  libs+=("'in/$base'")
+done
+cat > "$proof_dir/job.yaml" <<EOF
+input_paths:
+  - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
+  - ['in/6_final.v', 'in/$top.ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(IFS=,; echo "${libs[*]}" | sed "s/','/', '/g")]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
+threads: $cores
+report_json: 'report.json'
+EOF
+if (cd "$proof_dir" && eqcheck --config job.yaml > eqcheck.log 2>&1); then
+  echo "equivalence of the routed netlist: proved" >> "$summary"
+else
+  rc=$?
+  echo "equivalence of the routed netlist: not proved (exit $rc)" >> "$summary"
+  tail -20 "$proof_dir/eqcheck.log"
+  status=1
+fi
+elapsed equivalence
+fi
+
+cat "$out_dir/times.txt" >> "$summary"
+cat "$summary"
+exit $status
