@@ -50,7 +50,8 @@ UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
-	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr model tool-versions tool-commands clean
+	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr gate-sim model tool-versions tool-commands \
+	clean
 
 help:
 	@echo "make lint elab test    checks run in CI"
@@ -65,6 +66,8 @@ help:
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
 	@echo "make mutants-equiv     equivalence proofs of the surviving mutants"
 	@echo "make model             model checks of the defect-map cache protocol, outside CI"
+	@echo "make pnr               synthesis, layout, layout checks and proofs of PNR_BUILDS, then gate-sim"
+	@echo "make gate-sim          the reduced-size top's netlist from make pnr in the simulator"
 	@echo "make tool-versions     versions of the EDA tools"
 
 # LINT
@@ -243,8 +246,53 @@ model: $(addprefix $(MODEL_DIR)/,$(MODELS))
 	done; \
 	exit $$status
 
+# LAYOUT
+# Each build is name:top:Z. The whole block is laid out at a reduced circulant size that keeps every
+# unit, and the slot buffer alone at full size with the plane RAM macros.
+PNR_BUILDS ?= top_z16:bs_ldpc_top:16 slot_buffer_z256:bs_slot_buffer:256
+PNR_CORES ?= 4
+PNR_STEPS ?= synth layout proof
+
+# Every build runs before the target fails.
+pnr:
+	@status=0; \
+	for build in $(PNR_BUILDS); do \
+	  IFS=: read -r name top size <<< "$$build"; \
+	  $(PNR_RUN) $$name $$top $$size $(BUILD)/pnr/$$name $(PNR_CORES) '$(PNR_STEPS)' || status=1; \
+	done; \
+	$(MAKE) --no-print-directory gate-sim || status=1; \
+	exit $$status
+
+# GATE-LEVEL SIMULATION
+# The synthesized netlist of the reduced-size top runs the smoke test and the reset check from
+# unknown state, with the platform's cell models and the team's macro models.
+GATE_SIZE := 16
+GATE_NETLIST ?= $(BUILD)/pnr/top_z16/synth/bs_ldpc_top.v
+GATE_DIR := $(BUILD)/gate_sim
+CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATE_TB_FILES := $(shell sed -n '/^dv\//p; /^+incdir+dv/p' dv/tb_top/tb_top.f)
+
+gate-sim:
+	@[ -f "$(GATE_NETLIST)" ] || { echo "gate-sim: $(GATE_NETLIST) not found, run make pnr" >&2; exit 1; }
+	@[ -n "$(word 2,$(CELL_MODELS))" ] || { echo "gate-sim: no cell models under FLOW_HOME" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)
+	@{ echo "+define+BS_Z=$(GATE_SIZE)"; echo "+define+BS_GATE_LEVEL"; \
+	  sed -n '/^rtl\/bs_.*pkg\.sv/p; /^rtl\/bs_.*_if\.sv/p; /^rtl\/macros\//p' rtl/bs_ldpc_top.f; \
+	  printf '%s\n' $(CELL_MODELS) $(GATE_NETLIST); } > $(GATE_DIR)/netlist.f
+	@{ echo "-f $(GATE_DIR)/netlist.f"; echo dv/tb_gate/tb_gate_reset.sv; } > $(GATE_DIR)/reset.f
+	@{ echo "-f $(GATE_DIR)/netlist.f"; printf '%s\n' $(GATE_TB_FILES); } > $(GATE_DIR)/smoke.f
+	@status=0; \
+	echo "gate-sim reset"; \
+	$(call GATE_SIM_RUN,$(GATE_DIR)/reset.f,tb_gate_reset,1,) > $(GATE_DIR)/reset.log 2>&1 \
+	  && tail -1 $(GATE_DIR)/reset.log || { tail -20 $(GATE_DIR)/reset.log; status=1; }; \
+	echo "gate-sim smoke"; \
+	$(call GATE_SIM_RUN,$(GATE_DIR)/smoke.f,tb_top,1,+TEST=smoke) > $(GATE_DIR)/smoke.log 2>&1 \
+	  && tail -3 $(GATE_DIR)/smoke.log || { tail -20 $(GATE_DIR)/smoke.log; status=1; }; \
+	exit $$status
+
 # NOT BUILT YET
-formal pnr:
+formal:
 	@echo "make $@: not built yet" >&2
 	@exit 1
 

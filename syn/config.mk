@@ -1,16 +1,18 @@
 # DESIGN
 export PLATFORM = asap7
-export DESIGN_NAME ?= bs_ldpc_decoder
-export DESIGN_NICKNAME = $(DESIGN_NAME)
+export DESIGN_NAME ?= bs_ldpc_top
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
 
 REPO_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 MACRO_NAMES := $(sort $(basename $(notdir $(wildcard $(REPO_ROOT)/rtl/macros/fake*.sv))))
 
-# Sources come from the unit's file list without the bound checkers and the macro models, which
-# the flow takes from the LEF and Liberty views.
-export VERILOG_FILES = $(addprefix $(REPO_ROOT)/,$(filter-out rtl/macros/% rtl/checkers/%,\
-  $(shell sed -e 's://.*$$::' -e 's:\#.*$$::' $(REPO_ROOT)/rtl/$(DESIGN_NAME).f)))
-export VERILOG_INCLUDE_DIRS = $(REPO_ROOT)/rtl
+# NETLIST
+# Synthesis runs ahead of the flow and hands it one netlist, so the flow's own synthesis step only
+# copies it. The sources are not read here.
+ifeq ($(SYNTH_NETLIST_FILES),)
+$(error SYNTH_NETLIST_FILES must name the synthesized netlist)
+endif
+export SYNTH_NETLIST_FILES
 export SDC_FILE = $(REPO_ROOT)/syn/constraints.sdc
 
 # MACROS
@@ -26,6 +28,16 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION = 40
-export PLACE_DENSITY = 0.55
-export SYNTH_HIERARCHICAL = 1
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.55
+
+# The slot buffer alone brings every plane of its six client ports out as pins, about 18,500 in
+# all, so its die is sized for the pins rather than the cells.
+ifeq ($(DESIGN_NAME),bs_slot_buffer)
+export CORE_UTILIZATION = 25
+endif
+
+# CHECKS
+# The hook reports each corner's slack, the unrouted nets and the router's DRC count after the final
+# extraction.
+export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl

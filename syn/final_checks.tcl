@@ -1,0 +1,37 @@
+# TIMING BY CORNER
+set report [open $::env(REPORTS_DIR)/6_checks.rpt w]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set worst ""
+    foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
+      set slack [get_property $path slack]
+      if {$worst eq "" || $slack < $worst} {
+        set worst $slack
+      }
+    }
+    if {$worst eq ""} {
+      set worst none
+    }
+    puts $report "$check $corner $worst"
+  }
+}
+
+# UNROUTED NETS
+# A signal net with two or more pins and no wire is unrouted. Pins that abut need no wire, so the
+# router's own answer is reported next to the count.
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins >= 2 && [$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+puts $report "unrouted_nets $unrouted"
+puts $report "design_is_routed [design_is_routed]"
+close $report
+
+# DRC OF THE FINAL LAYOUT
+drt::check_drc -output_file $::env(REPORTS_DIR)/6_final_drc.rpt
