@@ -247,38 +247,46 @@ module tb_top;
   );
 
   // ORDER OF DISPATCH AND DRAIN
-  // The scheduler's links are watched inside the block.
+  // The scheduler's links are watched inside the block. A netlist has no such links, so there the
+  // monitor sees them idle and checks nothing.
+`ifdef BS_GATE_LEVEL
+  `define BS_INNER(link) ('0)
+`else
+  `define BS_INNER(link) (dut.link)
+`endif
   bs_tb_order_monitor order (
       .clk               (clk),
       .rst_n             (rst_n),
-      .rx_done_valid     (dut.rx_link.done_valid),
-      .rx_done_slot      (dut.rx_link.done_slot),
-      .rx_done_status    (dut.rx_link.done_status),
-      .rx_done_erased    (dut.rx_link.done_erased),
-      .dec_start_valid   (dut.dec_link.start_valid),
-      .dec_start_ready   (dut.dec_link.start_ready),
-      .dec_start_slot    (dut.dec_link.start_slot),
-      .dec_start_mode    (dut.dec_link.start_mode),
-      .dec_start_use_mask(dut.dec_link.start_use_mask),
-      .dec_done_valid    (dut.dec_link.done_valid),
-      .dec_done_slot     (dut.dec_link.done_slot),
-      .dec_done_success  (dut.dec_link.done_success),
-      .drain_cmd_valid   (dut.drain_link.cmd_valid),
-      .drain_cmd_ready   (dut.drain_link.cmd_ready),
-      .drain_cmd_op      (dut.drain_link.cmd_op),
-      .drain_cmd_slot    (dut.drain_link.cmd_slot),
-      .drain_done_valid  (dut.drain_link.done_valid),
-      .drain_done_slot   (dut.drain_link.done_slot),
-      .drain_done_crc_ok (dut.drain_link.done_crc_ok),
+      .rx_done_valid     (`BS_INNER(rx_link.done_valid)),
+      .rx_done_slot      (`BS_INNER(rx_link.done_slot)),
+      .rx_done_status    (`BS_INNER(rx_link.done_status)),
+      .rx_done_erased    (`BS_INNER(rx_link.done_erased)),
+      .dec_start_valid   (`BS_INNER(dec_link.start_valid)),
+      .dec_start_ready   (`BS_INNER(dec_link.start_ready)),
+      .dec_start_slot    (`BS_INNER(dec_link.start_slot)),
+      .dec_start_mode    (`BS_INNER(dec_link.start_mode)),
+      .dec_start_use_mask(`BS_INNER(dec_link.start_use_mask)),
+      .dec_done_valid    (`BS_INNER(dec_link.done_valid)),
+      .dec_done_slot     (`BS_INNER(dec_link.done_slot)),
+      .dec_done_success  (`BS_INNER(dec_link.done_success)),
+      .drain_cmd_valid   (`BS_INNER(drain_link.cmd_valid)),
+      .drain_cmd_ready   (`BS_INNER(drain_link.cmd_ready)),
+      .drain_cmd_op      (`BS_INNER(drain_link.cmd_op)),
+      .drain_cmd_slot    (`BS_INNER(drain_link.cmd_slot)),
+      .drain_done_valid  (`BS_INNER(drain_link.done_valid)),
+      .drain_done_slot   (`BS_INNER(drain_link.done_slot)),
+      .drain_done_crc_ok (`BS_INNER(drain_link.done_crc_ok)),
       .defect_present    (1'b1),
-      .lookup_valid      (dut.defect_link.lookup_valid),
-      .lookup_ready      (dut.defect_link.lookup_ready),
-      .lookup_prefetch   (dut.defect_link.lookup_prefetch),
-      .lookup_tid        (dut.defect_link.lookup_tid),
-      .result_valid      (dut.defect_link.result_valid),
-      .result_tid        (dut.defect_link.result_tid),
-      .result_outcome    (dut.defect_link.result_outcome)
+      .lookup_valid      (`BS_INNER(defect_link.lookup_valid)),
+      .lookup_ready      (`BS_INNER(defect_link.lookup_ready)),
+      .lookup_prefetch   (`BS_INNER(defect_link.lookup_prefetch)),
+      .lookup_tid        (`BS_INNER(defect_link.lookup_tid)),
+      .result_valid      (`BS_INNER(defect_link.result_valid)),
+      .result_tid        (`BS_INNER(defect_link.result_tid)),
+      .result_outcome    (`BS_INNER(defect_link.result_outcome))
   );
+  `undef BS_INNER
+
 
   // HARNESS STATE
   bs_ref_model model;
@@ -789,7 +797,9 @@ module tb_top;
 
   `include "tests_regs.svh"
   `include "tests_flow.svh"
+`ifndef BS_GATE_LEVEL
   `include "tests_gaps.svh"
+`endif
 
   // Statistics after every finished job of the job-flow tests.
   initial begin
