@@ -5,6 +5,14 @@ set clock_period 2083
 create_clock -name clk -period $clock_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# Port delays are given against a virtual copy of the clock. The neighbours' flops and the reset
+# synchronizer hang on the same clock tree as the block's own, so the layout gives the copy the
+# tree's arrival at the registers. Against the clock's source instead, every input path would need
+# the whole tree's depth in hold padding and would gain it as setup time, and the reverse at the
+# outputs. Before the tree is built the two clocks are the same.
+create_clock -name clk_ports -period $clock_period
+set_clock_uncertainty 50 [get_clocks clk_ports]
+
 # PORT DELAYS
 # Every port has a late (max, setup) and an early (min, hold) figure. The early input figure is
 # the fastest clock-to-output of a neighbour's flop with no logic and a short wire behind it. The
@@ -17,26 +25,26 @@ set early_output -10
 proc input_delays {names max min} {
   set ports [get_ports -quiet $names]
   if {[llength $ports] > 0} {
-    set_input_delay -clock clk -max $max $ports
-    set_input_delay -clock clk -min $min $ports
+    set_input_delay -clock clk_ports -max $max $ports
+    set_input_delay -clock clk_ports -min $min $ports
   }
 }
 
 proc output_delays {names max min} {
   set ports [get_ports -quiet $names]
   if {[llength $ports] > 0} {
-    set_output_delay -clock clk -max $max $ports
-    set_output_delay -clock clk -min $min $ports
+    set_output_delay -clock clk_ports -max $max $ports
+    set_output_delay -clock clk_ports -min $min $ports
   }
 }
 
 # Default for every port, which is what a unit synthesized on its own sees. A fifth of the
 # period is left to the neighbour on each side.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -clock clk -max [expr {$clock_period * 0.2}] $data_inputs
-set_input_delay -clock clk -min $early_input $data_inputs
-set_output_delay -clock clk -max [expr {$clock_period * 0.2}] [all_outputs]
-set_output_delay -clock clk -min $early_output [all_outputs]
+set_input_delay -clock clk_ports -max [expr {$clock_period * 0.2}] $data_inputs
+set_input_delay -clock clk_ports -min $early_input $data_inputs
+set_output_delay -clock clk_ports -max [expr {$clock_period * 0.2}] [all_outputs]
+set_output_delay -clock clk_ports -min $early_output [all_outputs]
 
 # APB
 # The bridge decodes the address and muxes the read data of its other slaves after its own flops,
