@@ -37,6 +37,9 @@ ifeq ($(DESIGN_NAME),bs_slot_buffer)
 export CORE_UTILIZATION = 25
 endif
 
+# CLOCK TREE
+export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
+
 # CHECKS
 # The hook reports each corner's slack, the unrouted nets and the router's DRC count after the final
 # extraction.
