@@ -57,12 +57,14 @@ fi
 cp "$summary.synth" "$summary"
 
 # LAYOUT
+# PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give the port delays' virtual clock the tree's arrival at the
+# registers at every step, as the SDC asks.
 if step layout; then
 echo "pnr $name: layout"
 rm -rf "$flow_dir"
 if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" DESIGN_NAME="$top" \
   SYNTH_NETLIST_FILES="$synth_dir/$top.v" WORK_HOME="$flow_dir" OPENROAD_EXE="$(command -v laypnr)" \
-  NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
+  PNR_ALIGN_VIRTUAL_CLOCKS=1 NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
   elapsed layout
   tail -30 "$out_dir/flow.log"
   echo "pnr $name: the flow failed, see $out_dir/flow.log" >&2
