@@ -20,8 +20,15 @@ Testbenches
      - ``bs_ldpc_decoder`` with the mapper, against the bit-exact decoder model (``dv/model/bs_dec_model_pkg.sv``), frame by frame: success, iteration count, and X on success, plus the syndrome of X on every declared success
    * - ``tb_learner``
      - ``bs_stuck_learner`` alone, with a cache model that answers every outcome with random delays and write errors, and a slot buffer model with the two-cycle read latency. A reference model (``dv/tb_learner/tb_learner_model_pkg.sv``) predicts every committed entry beat for beat, or the abandon, and the testbench checks the learned flag and the statistic pulses of every job.
+   * - ``tb_gate_reset``
+     - the synthesized netlist of ``bs_ldpc_top`` at Z = 16 from unknown state, with every input idle: each valid, ready, irq, pready and pslverr output must be 0 or 1 from the last reset cycle on, for 256 cycles (``make gate-sim``)
    * - ``tb_top``
      - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
+
+``make gate-sim`` also runs the ``smoke`` test of ``tb_top`` on the synthesized netlist at Z = 16.
+The netlist has no inner links, so under ``BS_GATE_LEVEL`` the order monitor sees them idle and
+checks nothing, the meeting tests that probe inside the block are left out, and no bound checker is
+bound. The block reference model still checks every completion and output packet.
 
 Decoder tests
 -------------

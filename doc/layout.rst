@@ -1,0 +1,68 @@
+Layout
+======
+
+The block is taken to a routed ASAP7 layout by ``make pnr``, outside CI. Each build is synthesized
+on its own, then placed, given a clock tree and routed by the OpenROAD flow scripts, which take the
+synthesized netlist in place of their own synthesis. Every build uses the one layout config
+(``syn/config.mk``) and the one SDC (``syn/constraints.sdc``) at 480 MHz, and is timed at the slow
+(WC, SS cells at 0.63 V and 100 C) and fast (BC, FF cells at 0.77 V and 25 C) corners. The tools
+that run each step are listed in ``tools/README.rst``.
+
+Builds
+------
+
+The whole block at Z = 256 has about 330,000 cells, past what the flow lays out in minutes, so we lay
+it out at a reduced circulant size and place the full-size plane RAMs in a unit build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 10 50
+
+   * - Build
+     - Top
+     - Z
+     - Purpose
+   * - ``top_z16``
+     - ``bs_ldpc_top``
+     - 16
+     - every unit, with the learner, the defect-map cache and the APP, sign and matrix RAMs on macros
+   * - ``slot_buffer_z256``
+     - ``bs_slot_buffer``
+     - 256
+     - the 18 channel-plane RAMs (``fakeram7_256x256``) of the three slots at full size
+
+``BS_Z`` sets the circulant size. At Z = 16 the plane RAMs of the slot buffer fall under the
+4,096-bit limit of the RAM wrapper and become flops, which is why the full-size unit build is needed.
+
+Checks
+------
+
+A build passes when all of these hold:
+
+- every net is routed and the router reports no DRC violation, and a DRC of the final layout finds
+  none either
+- the worst setup and hold slack are at least 0 at both corners, after the final extraction
+- the routed netlist is proved equal to the RTL of the build
+- for ``top_z16``, the synthesized netlist passes the smoke test of ``tb_top`` and, started from
+  unknown state, leaves reset with every valid, ready, irq, pready and pslverr output known
+  (``make gate-sim``)
+
+``syn/final_checks.tcl`` runs after the flow's final report and writes the slack of each corner and
+the unrouted net count, then runs the DRC. ``syn/check_layout.py`` reads these reports and the
+router's own DRC report and fails the build on a violation, a missing report or a line it cannot
+parse. Each build leaves its figures in ``build/pnr/NAME/summary.txt``.
+
+Clock tree and port timing
+--------------------------
+
+Port delays are given against ``clk_ports``, a virtual copy of ``clk``. The neighbours' flops and
+the reset synchronizer hang on the same clock tree as the block's registers, so the layout gives
+``clk_ports`` the tree's arrival at the registers at every step: the soonest arrival for hold and
+the latest early one for setup. Timed against the clock's source instead, every input path needs
+the whole tree depth (240 to 640 ps at the slow corner in our builds) as hold padding. On the whole
+block the reset input alone then put about 60,000 endpoints into hold repair, and on the slot buffer
+the port paths ran past the repair's cap on buffers.
+
+The slot buffer alone brings about 18,500 pins out, all six client ports at full width.
+``syn/cts_repair.tcl`` runs after the clock tree and repairs hold again with a cap of 60 percent of
+the cells, then setup.
