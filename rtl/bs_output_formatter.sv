@@ -15,8 +15,14 @@ module bs_output_formatter
     output logic [NUM_STATS-1:0] stat_event   // CRC_FAILS
 );
 
-  // Three words cover the four cycles from releasing a word to using its refill.
+  // Three words cover the four cycles from releasing a word to using its refill. Below Z = 128 a
+  // FIFO entry gathers the columns of one beat, so the information block leaves 16 bytes a beat
+  // at every Z.
   localparam int unsigned FIFO_DEPTH = 3;
+  localparam int unsigned ENTRY_W = (Z > BEAT_W) ? Z : BEAT_W;
+  localparam int unsigned PARTS = (Z < BEAT_W) ? BEAT_W / Z : 1;  // columns an entry gathers
+  localparam int unsigned PART_W = (PARTS > 1) ? $clog2(PARTS) : 1;
+  localparam bit SPLIT = Z > BEAT_W;  // a column leaves as two beats
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned BEAT_COUNT_W = $clog2(DATA_BEATS + 2);
@@ -92,13 +98,14 @@ module bs_output_formatter
   logic                     reading;
   logic                     read_fire;
   logic [        COL_W-1:0] read_column_q;
-  logic [FIFO_COUNT_W-1:0]  reserved_q;  // words read and not yet consumed
+  logic [FIFO_COUNT_W-1:0]  reserved_q;  // entries read into and not yet consumed
+  logic [      PART_W-1:0]  read_part_q;
   logic [ SLOT_RD_LAT-1:0]  returning_q;
   logic                     pop;
 
   assign reading = state_q == ST_CRC || (state_q == ST_SEND && op_q == DRAIN_SEND_DATA);
   assign read_fire = reading && 32'(read_column_q) < INFO_COLS &&
-      32'(reserved_q) < FIFO_DEPTH;
+      (32'(reserved_q) < FIFO_DEPTH || read_part_q != '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -112,8 +119,22 @@ module bs_output_formatter
       end else if (read_fire) begin
         read_column_q <= read_column_q + 1'b1;
       end
-      reserved_q <= reserved_q + FIFO_COUNT_W'(read_fire) - FIFO_COUNT_W'(pop);
+      reserved_q <= reserved_q + FIFO_COUNT_W'(read_fire && read_part_q == '0) - FIFO_COUNT_W'(pop);
     end
+  end
+
+  // Every packet reads a whole number of entries, so the part counters return to zero by
+  // themselves.
+  if (PARTS > 1) begin : g_read_part
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        read_part_q <= '0;
+      end else if (read_fire) begin
+        read_part_q <= read_part_q + 1'b1;
+      end
+    end
+  end else begin : g_read_whole
+    assign read_part_q = '0;
   end
 
   // The port is held idle while reset is low, as the read state is unknown before the first
@@ -126,7 +147,9 @@ module bs_output_formatter
   assign slot.wdata = '0;
 
   // READ-AHEAD FIFO
-  logic [FIFO_DEPTH-1:0][Z-1:0] fifo_q;
+  logic [FIFO_DEPTH-1:0][ENTRY_W-1:0] fifo_q;
+  logic [      PART_W-1:0]      write_part_q;
+  logic                         entry_done;
   logic [  FIFO_PTR_W-1:0]      write_pointer_q;
   logic [  FIFO_PTR_W-1:0]      read_pointer_q;
   logic [FIFO_COUNT_W-1:0]      filled_q;
@@ -140,16 +163,29 @@ module bs_output_formatter
   endfunction
 
   assign head_valid = filled_q != '0;
-  always_comb begin
-    head_beat = '0;
-    for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-      if (read_pointer_q == FIFO_PTR_W'(entry)) begin
-        head_beat = fifo_q[entry][BEAT_W*half_q+:BEAT_W];
+
+  if (SPLIT) begin : g_head_half
+    always_comb begin
+      head_beat = '0;
+      for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+        if (read_pointer_q == FIFO_PTR_W'(entry)) begin
+          head_beat = fifo_q[entry][BEAT_W*half_q+:BEAT_W];
+        end
+      end
+    end
+  end else begin : g_head_whole
+    always_comb begin
+      head_beat = '0;
+      for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
+        if (read_pointer_q == FIFO_PTR_W'(entry)) begin
+          head_beat = fifo_q[entry];
+        end
       end
     end
   end
 
-  assign pop = consume && half_q;
+  assign pop = consume && (half_q || !SPLIT);
+  assign entry_done = returning_q[SLOT_RD_LAT-1] && 32'(write_part_q) == PARTS - 1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -158,22 +194,40 @@ module bs_output_formatter
       filled_q        <= '0;
       half_q          <= 1'b0;
     end else begin
-      if (returning_q[SLOT_RD_LAT-1]) begin
+      if (entry_done) begin
         write_pointer_q <= next_pointer(write_pointer_q);
       end
       if (pop) begin
         read_pointer_q <= next_pointer(read_pointer_q);
       end
-      if (consume) begin
+      if (consume && SPLIT) begin
         half_q <= !half_q;
       end
-      filled_q <= filled_q + FIFO_COUNT_W'(returning_q[SLOT_RD_LAT-1]) - FIFO_COUNT_W'(pop);
+      filled_q <= filled_q + FIFO_COUNT_W'(entry_done) - FIFO_COUNT_W'(pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (returning_q[SLOT_RD_LAT-1]) begin
-      fifo_q[write_pointer_q] <= slot.rdata[PLANE_X];
+  if (PARTS > 1) begin : g_write_part
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        write_part_q <= '0;
+      end else if (returning_q[SLOT_RD_LAT-1]) begin
+        write_part_q <= write_part_q + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (returning_q[SLOT_RD_LAT-1]) begin
+        fifo_q[write_pointer_q][Z*write_part_q+:Z] <= slot.rdata[PLANE_X];
+      end
+    end
+  end else begin : g_write_whole
+    assign write_part_q = '0;
+
+    always_ff @(posedge clk) begin
+      if (returning_q[SLOT_RD_LAT-1]) begin
+        fifo_q[write_pointer_q] <= ENTRY_W'(slot.rdata[PLANE_X]);
+      end
     end
   end
 

@@ -148,11 +148,11 @@ package bs_pkg;
 
   // SENSE STREAM
   localparam int unsigned BEAT_W = 128;
-  localparam int unsigned BEATS_PER_COL = Z / BEAT_W;
+  localparam int unsigned BEATS_PER_COL = 2;  // at a reduced Z the first holds the lanes
   localparam int unsigned BEATS_PER_PLANE = NUM_COLS * BEATS_PER_COL;
 
   // OUTPUT STREAM
-  localparam int unsigned USER_BYTES = 4092;
+  localparam int unsigned USER_BYTES = INFO_BITS / 8 - 4;  // 4,092 at Z = 256, then the CRC-32
   localparam int unsigned DATA_BEATS = INFO_BITS / BEAT_W;
 
   // LLR TABLES

@@ -284,13 +284,23 @@ module bs_sense_rx
   end
 
   // ZERO COUNT
+  // At a reduced Z a column keeps its two beats, and only the low Z bits of the first carry cells,
+  // so the padding is left out of the count.
   localparam int unsigned BEAT_COUNT_W = $clog2(BEAT_W + 1);
+  localparam int unsigned FIRST_BEAT_LANES = (Z < BEAT_W) ? Z : BEAT_W;
+  localparam logic [BEAT_W-1:0] FIRST_BEAT_CELLS = {BEAT_W{1'b1}} >> (BEAT_W - FIRST_BEAT_LANES);
+  localparam bit HIGH_BEAT_CELLS = Z > BEAT_W;
+
+  logic                    count_beat;
 
   logic                    count_mid_valid;
   logic [      SLOT_W-1:0] count_mid_slot;
   logic                    count_valid;
   logic [      SLOT_W-1:0] count_slot;
   logic [BEAT_COUNT_W-1:0] count;
+
+  assign count_beat = beat_accepted && beat_hard && beat_first &&
+      (HIGH_BEAT_CELLS || packet_start || !half_q);
 
   bs_popcount #(
       .WIDTH(BEAT_W),
@@ -299,8 +309,8 @@ module bs_sense_rx
   ) u_zero_count (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (beat_accepted && beat_hard && beat_first),
-      .in_data  (~in_data_q),
+      .in_valid (count_beat),
+      .in_data  (~in_data_q & FIRST_BEAT_CELLS),
       .in_tag   (beat_slot),
       .mid_valid(count_mid_valid),
       .mid_tag  (count_mid_slot),
@@ -387,7 +397,7 @@ module bs_sense_rx
     word_in.plane    = plane_q;
     word_in.column   = column_q;
     word_in.update_d = plane_q == HARD_PLANE && !packet_first_q;
-    word_in.data     = {in_data_q, low_half_q};
+    word_in.data     = Z'({in_data_q, low_half_q});
   end
 
   always_ff @(posedge clk) begin

@@ -28,7 +28,7 @@ module bs_output_formatter_checker
 );
 
   // The check reads 128 words and takes two cycles a word, so it ends well within this bound.
-  localparam int unsigned CRC_WATCHDOG = 2 * DATA_BEATS;
+  localparam int unsigned CRC_WATCHDOG = 4 * INFO_COLS;
 
   // RESET
   no_valid_in_reset :
