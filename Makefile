@@ -38,6 +38,9 @@ COVERAGE_FLAGS ?= --coverage-line --coverage-user
 CODE_POOL ?= build/code/pool.hex
 POOL_SEED ?= 1
 POOL_COUNT ?= 64
+# A pool for every reduced-size matrix image, which the testbenches of that size read.
+REDUCED_POOLS := $(patsubst dv/tests/cases/code_matrix_z%.hex,build/code/pool_z%.hex, \
+  $(wildcard dv/tests/cases/code_matrix_z*.hex))
 
 # SYNTHESIS
 SYNTH_TOP ?= bs_ldpc_decoder
@@ -114,7 +117,10 @@ elab:
 $(CODE_POOL): dv/code/encode.py dv/code/ldpc_code.py dv/tests/cases/code_matrix.hex
 	$(PYTHON) dv/code/encode.py --seed $(POOL_SEED) --count $(POOL_COUNT) --out $@
 
-test: $(CODE_POOL)
+build/code/pool_z%.hex: dv/code/encode.py dv/code/ldpc_code.py dv/tests/cases/code_matrix_z%.hex
+	$(PYTHON) dv/code/encode.py --size $* --seed $(POOL_SEED) --count $(POOL_COUNT) --out $@
+
+test: $(CODE_POOL) $(REDUCED_POOLS)
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/test --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
 	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
@@ -130,7 +136,7 @@ synth:
 	@cat $(BUILD)/synth/summary.txt
 
 # MUTANTS
-mutants: $(CODE_POOL)
+mutants: $(CODE_POOL) $(REDUCED_POOLS)
 	$(PYTHON) dv/mutants/run.py --table $(MUTANT_TABLE) --build $(BUILD)/mutants \
 	  --sim-command '$(SIM_COMMAND)' --sim-lint-command '$(SIM_LINT_COMMAND)' --tests $(TEST_LIST) \
 	  --jobs $(JOBS) $(if $(IDS),--ids $(IDS))
@@ -147,7 +153,7 @@ mutants-equiv:
 
 # COVERAGE
 # Line coverage counts branch arms as lines, so it serves for branch coverage too.
-coverage: $(CODE_POOL)
+coverage: $(CODE_POOL) $(REDUCED_POOLS)
 	rm -rf $(BUILD)/coverage/data
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/coverage --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' --simulators verilator \

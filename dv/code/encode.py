@@ -10,8 +10,13 @@ import numpy as np
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 import ldpc_code as lc  # noqa: E402
 
-USER_BYTES = 4092
-INFO_BYTES = lc.INFO_BITS // 8
+# The information block ends in the CRC-32 of the user bytes at every circulant size, so a
+# reduced code carries INFO_BITS / 8 - 4 user bytes.
+CRC_BYTES = 4
+
+
+def user_bytes():
+    return lc.INFO_BITS // 8 - CRC_BYTES
 
 
 class Encoder:
@@ -55,7 +60,7 @@ class Encoder:
 # USER DATA
 
 def info_block(user):
-    # 4,092 user bytes and their CRC-32, stored little-endian
+    # user bytes (4,092 at Z = 256) and their CRC-32, stored little-endian
     crc = zlib.crc32(user.tobytes()) & 0xFFFFFFFF
     return np.concatenate([user, np.frombuffer(crc.to_bytes(4, "little"), dtype=np.uint8)])
 
@@ -70,13 +75,14 @@ def bits_to_bytes(bits):
 
 def crc_ok(word):
     block = bits_to_bytes(word[:lc.INFO_BITS])
-    return zlib.crc32(block[:USER_BYTES].tobytes()) & 0xFFFFFFFF == int.from_bytes(block[USER_BYTES:].tobytes(), "little")
+    user = user_bytes()
+    return zlib.crc32(block[:user].tobytes()) & 0xFFFFFFFF == int.from_bytes(block[user:].tobytes(), "little")
 
 
 def random_info(rng, count):
     info = np.zeros((count, lc.INFO_BITS), dtype=np.uint8)
     for n in range(count):
-        user = rng.integers(0, 256, size=USER_BYTES, dtype=np.uint8)
+        user = rng.integers(0, 256, size=user_bytes(), dtype=np.uint8)
         info[n] = bytes_to_bits(info_block(user))
     return info
 
@@ -93,8 +99,10 @@ def main():
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--out", required=True)
     parser.add_argument("--all-ones", action="store_true", help="append the all-ones word")
-    parser.add_argument("--matrix", default=lc.MATRIX_IMAGE)
+    parser.add_argument("--size", type=int, default=lc.Z, help="circulant size, a power of two")
+    parser.add_argument("--matrix", help="matrix image, by default the one of the size in dv/tests/cases")
     args = parser.parse_args()
+    lc.set_circulant(args.size)
 
     encoder = Encoder(lc.Code(args.matrix))
     words = codeword_pool(args.seed, args.count, encoder)

@@ -13,6 +13,7 @@ DEFAULT_SEED = 20251
 CANDIDATES = 8192
 SWEEPS = 6
 MIN_LAYER_GAP = 3
+REPAIR_STEPS = 200000
 
 # Gap patterns (cyclic distances between the four layers of a column) of
 # which every rotation is used once, so each layer gets 36 circulants. Layers
@@ -47,20 +48,53 @@ def column_pairs(shifts, column, layers):
         yield ka, kb, (shifts[ka, column] - shifts[kb, column]) % lc.Z
 
 
-def best_lifting(histogram, layers, candidates):
+def best_lifting(histogram, layers, candidates, repair=False):
     # Cost of each candidate is the number of 6-cycles it closes, or infinity
-    # when it closes a 4-cycle.
+    # when it closes a 4-cycle. A repair ranks by the 4-cycles closed first and
+    # returns their number.
     spectrum = np.fft.fft(histogram, axis=2)
     cost = np.zeros(len(candidates))
+    closed = np.zeros(len(candidates))
     for (a, ka), (b, kb) in itertools.permutations(enumerate(layers), 2):
         difference = (candidates[:, a] - candidates[:, b]) % lc.Z
-        cost[histogram[ka, kb, difference] > 0] = np.inf
+        closed += histogram[ka, kb, difference]
         for kc in range(lc.NUM_LAYERS):
             if kc not in (ka, kb):
                 paths = np.rint(np.fft.ifft(spectrum[kb, kc] * spectrum[kc, ka]).real)
                 cost += paths[(-difference) % lc.Z]
+    if repair:
+        best = int(np.lexsort((cost, closed))[0])
+        return candidates[best], closed[best]
+    cost[closed > 0] = np.inf
     best = int(np.argmin(cost))
     return candidates[best], cost[best]
+
+
+def in_four_cycle(histogram, shifts, column, layers):
+    return any(histogram[ka, kb, difference] > 1
+               for ka, kb, difference in column_pairs(shifts, column, layers))
+
+
+def repair_four_cycles(shifts, histogram, layer_sets, rng):
+    # Below Z = 32 some layer pairs share as many columns as there are shift
+    # differences, and the greedy pass can end with no 4-cycle free choice. A
+    # column in a 4-cycle is then lifted again, fewest 4-cycles first, until
+    # none is left.
+    for step in range(REPAIR_STEPS):
+        cycled = [column for column in range(lc.NUM_COLS)
+                  if in_four_cycle(histogram, shifts, column, layer_sets[column])]
+        if not cycled:
+            return step
+        column = cycled[rng.integers(len(cycled))]
+        layers = layer_sets[column]
+        candidates = rng.integers(0, lc.Z, size=(CANDIDATES, len(layers)))
+        for ka, kb, difference in column_pairs(shifts, column, layers):
+            histogram[ka, kb, difference] -= 1
+        chosen, _ = best_lifting(histogram, layers, candidates, repair=True)
+        shifts[layers, column] = chosen
+        for ka, kb, difference in column_pairs(shifts, column, layers):
+            histogram[ka, kb, difference] += 1
+    raise RuntimeError("4-cycles left after %d repair steps" % REPAIR_STEPS)
 
 
 def choose_shifts(layer_sets, rng, sweeps):
@@ -70,6 +104,7 @@ def choose_shifts(layer_sets, rng, sweeps):
     shifts = np.full((lc.NUM_LAYERS, lc.NUM_COLS), -1, dtype=int)
 
     for sweep in range(sweeps + 1):
+        repair = False
         for column in rng.permutation(lc.NUM_COLS):
             layers = layer_sets[column]
             candidates = rng.integers(0, lc.Z, size=(CANDIDATES, len(layers)))
@@ -79,10 +114,16 @@ def choose_shifts(layer_sets, rng, sweeps):
                     histogram[ka, kb, difference] -= 1
             chosen, cost = best_lifting(histogram, layers, candidates)
             if not np.isfinite(cost):
-                raise RuntimeError("no 4-cycle free lifting for column %d" % column)
+                if sweep:
+                    raise RuntimeError("no 4-cycle free lifting for column %d" % column)
+                chosen, _ = best_lifting(histogram, layers, candidates, repair=True)
+                repair = True
             shifts[layers, column] = chosen
             for ka, kb, difference in column_pairs(shifts, column, layers):
                 histogram[ka, kb, difference] += 1
+        if repair:
+            steps = repair_four_cycles(shifts, histogram, layer_sets, rng)
+            print("greedy lifting left 4-cycles, repaired in %d steps" % steps)
 
     return shifts, int(count_six_cycles(histogram, layer_sets))
 
@@ -159,8 +200,11 @@ def max_clean_latency(layers):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--seed", type=int, default=DEFAULT_SEED)
-    parser.add_argument("--out", default=lc.MATRIX_IMAGE)
+    parser.add_argument("--size", type=int, default=lc.Z, help="circulant size, a power of two")
+    parser.add_argument("--out", help="matrix image, by default the one of the size in dv/tests/cases")
     args = parser.parse_args()
+    lc.set_circulant(args.size)
+    args.out = args.out or lc.MATRIX_IMAGE
 
     rng = np.random.default_rng(args.seed)
     layer_sets = column_layer_sets(rng)
@@ -168,22 +212,26 @@ def main():
         gaps = np.diff(layers + [layers[0] + lc.NUM_LAYERS])
         assert gaps.min() >= MIN_LAYER_GAP
 
-    # Parity rank can fall short of 4095 for an unlucky lifting
+    # Parity rank can fall short of 16 Z - 1 for an unlucky lifting
+    full_rank = lc.PARITY_COLS * lc.Z - 1
     for attempt in range(20):
         shifts, six_cycles = choose_shifts(layer_sets, rng, SWEEPS)
         rank = parity_rank(shifts)
         print("attempt %d: parity rank %d, 6-cycles %d" % (attempt, rank, six_cycles))
-        if rank == lc.PARITY_COLS * lc.Z - 1:
+        if rank == full_rank:
             break
     else:
-        raise RuntimeError("no lifting with parity rank 4095")
+        raise RuntimeError("no lifting with parity rank %d" % full_rank)
 
     found = four_cycles(shifts)
     if found:
         raise RuntimeError("%d 4-cycles" % found)
 
     layers = layer_orders(shifts)
-    lc.write_image(args.out, layers, "generated by dv/code/gen_code.py --seed %d" % args.seed)
+    command = "dv/code/gen_code.py --seed %d" % args.seed
+    if args.size != 256:
+        command += " --size %d" % args.size
+    lc.write_image(args.out, layers, "generated by " + command)
 
     code = lc.Code(args.out)
     assert (code.base_shifts() == shifts).all()

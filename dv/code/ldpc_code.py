@@ -20,8 +20,32 @@ FIXED_PARITY_BIT = CODE_BITS - 1
 DROPPED_ROW = NUM_LAYERS * Z - 1
 
 REPO_ROOT = os.path.normpath(os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", ".."))
-MATRIX_IMAGE = os.path.join(REPO_ROOT, "dv", "tests", "cases", "code_matrix.hex")
 BUILD_CODE = os.path.join(REPO_ROOT, "build", "code")
+
+
+def matrix_image(size):
+    name = "code_matrix.hex" if size == 256 else "code_matrix_z%d.hex" % size
+    return os.path.join(REPO_ROOT, "dv", "tests", "cases", name)
+
+
+MATRIX_IMAGE = matrix_image(Z)
+
+
+# CIRCULANT SIZE
+# Builds for layout and formal use a smaller circulant with the same base matrix size. Every
+# size-dependent name of this module is set here, so callers read them as attributes after the
+# call.
+
+def set_circulant(size):
+    global Z, CODE_BITS, INFO_BITS, FIXED_PARITY_BIT, DROPPED_ROW, MATRIX_IMAGE
+    if size < 8 or size > 256 or size & (size - 1):
+        raise ValueError("circulant size %d is not a power of two from 8 to 256" % size)
+    Z = size
+    CODE_BITS = NUM_COLS * Z
+    INFO_BITS = INFO_COLS * Z
+    FIXED_PARITY_BIT = CODE_BITS - 1
+    DROPPED_ROW = NUM_LAYERS * Z - 1
+    MATRIX_IMAGE = matrix_image(Z)
 
 
 # MATRIX IMAGE
@@ -30,8 +54,9 @@ def pack_entry(last, shift, column):
     return (int(last) << 16) | (int(shift) << 8) | int(column)
 
 
-def read_image(path=MATRIX_IMAGE):
+def read_image(path=None):
     entries = []
+    path = path or MATRIX_IMAGE
     with open(path) as handle:
         for line in handle:
             text = line.split("//")[0].strip()
@@ -66,7 +91,8 @@ def split_layers(entries):
 
 
 class Code:
-    def __init__(self, path=MATRIX_IMAGE):
+    def __init__(self, path=None):
+        path = path or MATRIX_IMAGE
         self.path = path
         with open(path, "rb") as handle:
             self.digest = hashlib.sha1(handle.read()).hexdigest()[:16]
@@ -183,7 +209,7 @@ def gf2_inverse(packed, size):
 # SPARSE PARTS OF H
 
 def parity_part(code):
-    # dense (4096, 4096) parity part of H
+    # dense parity part of H, (4096, 4096) at Z = 256
     dense = np.zeros((NUM_LAYERS * Z, PARITY_COLS * Z), dtype=np.uint8)
     lanes = np.arange(Z)
     for k, (columns, shifts) in enumerate(code.layers):
@@ -194,7 +220,7 @@ def parity_part(code):
 
 
 def info_syndrome(code, info_bits):
-    # A*u for (frames, INFO_BITS) information words, result (frames, 4096)
+    # A*u for (frames, INFO_BITS) information words, result (frames, 16 Z)
     frames = info_bits.shape[0]
     result = np.zeros((frames, NUM_LAYERS, Z), dtype=np.uint8)
     for e in range(code.num_edges):
@@ -206,7 +232,7 @@ def info_syndrome(code, info_bits):
 # BLOCK HEX FILES
 
 def words_to_lines(word):
-    # one codeword or plane (CODE_BITS,) to 144 lines, lane 255 first
+    # one codeword or plane (CODE_BITS,) to 144 lines, lane Z - 1 first
     blocks = np.asarray(word, dtype=np.uint8).reshape(NUM_COLS, Z)[:, ::-1]
     packed = np.packbits(blocks, axis=1)
     return [row.tobytes().hex() for row in packed]
