@@ -90,6 +90,8 @@ Learner tests
      - reset at six points of a job before its commit, then jobs that must match the model
    * - ``learn_unit_random``, ``learn_unit_random_init``
      - random entries, planes, outcomes, delays and settings on fixed seeds, once from a random initial state
+   * - ``learn_unit_*_z16``, ``learn_unit_*_z32``
+     - promotion, ageing, capacity, high columns, reliability and random runs with the learner built at Z = 16 and Z = 32, whose fixed cases keep their column and take their lane modulo Z
 
 Top-level tests
 ---------------
@@ -216,6 +218,24 @@ Top-level tests
      - with early termination off, a masked decode on a hit takes as many cycles from the last sense beat to the first output beat as the unmasked decode of the same planes
    * - ``defect_random``
      - good, corrupted, erroring and absent entries among ordinary jobs with sense faults and backpressure on every port, three seeds
+
+Reduced-size builds
+~~~~~~~~~~~~~~~~~~~
+
+Layout and formal run the block at Z = 16, so the top-level testbench also builds at that size (``dv/tb_top/tb_top_z16.f``). It then loads the Z = 16 matrix image of ``dv/tests/cases`` and reads the pool ``build/code/pool_z16.hex``, which ``make test`` encodes from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Purpose
+   * - ``smoke``, ``smoke_z16``
+     - a hard job, a 3-bit job, and the mask step on a defect-map miss and then on a hit, at Z = 256 and at Z = 16, short enough to run on a synthesized netlist
+   * - ``learn_promote_z16``
+     - the learner counts stuck cells up to promotion at Z = 16, and the next read decodes only with the mask
+
+The other top-level tests run at Z = 256 only. Their error rates and stuck-cell counts are set for the full-size code, and some of them (``flow_escalate``, ``learn_capacity``) fail at Z = 16 for that reason alone.
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 

@@ -5,7 +5,7 @@ package bs_ref_model_pkg;
   import bs_ref_defect_pkg::*;
   import bs_ref_learner_pkg::*;
 
-  localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288
+  localparam int unsigned PLANE_BEATS = BEATS_PER_PLANE;  // 288 at every Z
   localparam int unsigned OUT_BEATS = DATA_BEATS + 1;  // data beats and the status beat
   localparam int unsigned INFO_BYTES = INFO_BITS / 8;
   localparam int unsigned SLOT_RELEASE_SLACK = 64;  // cycles from a status beat to a free slot
@@ -234,15 +234,22 @@ package bs_ref_model_pkg;
     logic [7:0]  value;
     crc = 32'hFFFF_FFFF;
     for (int i = 0; i < USER_BYTES; i++) begin
-      value = word[i/32][8*(i%32)+:8];
+      value = info_byte(word, i);
       crc ^= {24'h0, value};
       for (int k = 0; k < 8; k++) crc = crc[0] ? (crc >> 1) ^ 32'hEDB8_8320 : crc >> 1;
     end
     return ~crc;
   endfunction
 
+  // Byte i of the information block holds positions 8 i to 8 i + 7.
+  function automatic logic [7:0] info_byte(plane_t word, int unsigned index);
+    return word[8*index/Z][(8*index)%Z+:8];
+  endfunction
+
   function automatic bit crc32_ok(plane_t word);
-    return crc32_word(word) == word[INFO_COLS-1][Z-1-:32];
+    logic [31:0] stored;
+    for (int i = 0; i < 4; i++) stored[8*i+:8] = info_byte(word, USER_BYTES + i);
+    return crc32_word(word) == stored;
   endfunction
 
   function automatic read_mode_e step_mode(step_e step);
@@ -261,9 +268,24 @@ package bs_ref_model_pkg;
     endcase
   endfunction
 
-  // Beat b of a plane in sense and output order.
+  // Beat b of a plane on the sense stream. At a reduced Z a column keeps its two beats, with its
+  // lanes in the low bits of the first, and the padding is random because the block ignores it.
+  function automatic logic [BEAT_W-1:0] sense_beat(plane_t plane, int unsigned beat);
+    logic [BEAT_W-1:0] padding;
+    if (Z >= 2 * BEAT_W) return plane[beat/BEATS_PER_COL][BEAT_W*(beat%BEATS_PER_COL)+:BEAT_W];
+    padding = {$urandom, $urandom, $urandom, $urandom};
+    if (beat % BEATS_PER_COL != 0) return padding;
+    return (padding & ~((BEAT_W'(1) << Z) - 1'b1)) | BEAT_W'(plane[beat/BEATS_PER_COL]);
+  endfunction
+
+  // Data beat b of the output stream, plane bits 128 b to 128 b + 127 at every Z.
   function automatic logic [BEAT_W-1:0] plane_beat(plane_t plane, int unsigned beat);
-    return plane[beat/BEATS_PER_COL][BEAT_W*(beat%BEATS_PER_COL)+:BEAT_W];
+    logic [BEAT_W-1:0] result;
+    if (Z >= BEAT_W) return plane[beat*BEAT_W/Z][(beat*BEAT_W)%Z+:BEAT_W];
+    for (int part = 0; part < BEAT_W / Z; part++) begin
+      result[Z*part+:Z] = plane[beat*BEAT_W/Z+part];
+    end
+    return result;
   endfunction
 
   // The block as firmware and the flash controller see it.

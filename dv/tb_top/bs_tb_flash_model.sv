@@ -389,9 +389,9 @@ module bs_tb_flash_model
   function automatic logic [BEAT_W-1:0] beat_data(bs_sense_record rec, int unsigned index);
     if (rec.stray || index >= rec.expected_beats) return {$urandom, $urandom, $urandom, $urandom};
     case (index / PLANE_BEATS)
-      0: return plane_beat(rec.h, index % PLANE_BEATS);
-      1: return plane_beat(rec.s1, index % PLANE_BEATS);
-      default: return plane_beat(rec.s2, index % PLANE_BEATS);
+      0: return sense_beat(rec.h, index % PLANE_BEATS);
+      1: return sense_beat(rec.s1, index % PLANE_BEATS);
+      default: return sense_beat(rec.s2, index % PLANE_BEATS);
     endcase
   endfunction
 

@@ -285,8 +285,9 @@ module tb_top;
   int          tb_errors = 0;
   string       test_name = "";
   int          seed = 1;
-  string       pool_path = "build/code/pool.hex";
-  string       matrix_path = "dv/tests/cases/code_matrix.hex";
+  string       pool_path = Z == 256 ? "build/code/pool.hex" : $sformatf("build/code/pool_z%0d.hex", Z);
+  string       matrix_path = Z == 256 ?
+      "dv/tests/cases/code_matrix.hex" : $sformatf("dv/tests/cases/code_matrix_z%0d.hex", Z);
   int          pool_size = 0;
   longint      cycle = 0;
   longint      watchdog_cycles = DEFAULT_WATCHDOG;
@@ -811,6 +812,7 @@ module tb_top;
   end
   `include "tests_defect.svh"
   `include "tests_learn.svh"
+  `include "tests_smoke.svh"
 
   // TEST DISPATCH
   initial begin

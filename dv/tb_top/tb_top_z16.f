@@ -1,0 +1,2 @@
++define+BS_Z=16
+-f dv/tb_top/tb_top.f
