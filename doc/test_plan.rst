@@ -235,7 +235,7 @@ Layout and formal run the block at Z = 16, so the top-level testbench also build
    * - ``learn_promote_z16``
      - the learner counts stuck cells up to promotion at Z = 16, and the next read decodes only with the mask
 
-The other top-level tests run at Z = 256 only. Their error rates and stuck-cell counts are set for the full-size code, and some of them (``flow_escalate``, ``learn_capacity``) fail at Z = 16 for that reason alone.
+The other top-level tests run at Z = 256 only, because their error rates and stuck-cell counts are set for the full-size code. At Z = 16 ``flow_escalate`` finds too few jobs that need the 3-bit step, and the first job of ``learn_capacity`` is uncorrectable.
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
