@@ -57,14 +57,14 @@ fi
 cp "$summary.synth" "$summary"
 
 # LAYOUT
-# PNR_ALIGN_VIRTUAL_CLOCKS has laypnr give the port delays' virtual clock the tree's arrival at the
-# registers at every step, as the SDC asks.
+# PNR_ALIGN_VIRTUAL_CLOCKS=1 on the flow's command line did not reach laypnr (LPN-0034 at the clock
+# tree), so a hook after the floorplan sets the alignment in the database instead.
 if step layout; then
 echo "pnr $name: layout"
 rm -rf "$flow_dir"
 if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" DESIGN_NAME="$top" \
   SYNTH_NETLIST_FILES="$synth_dir/$top.v" WORK_HOME="$flow_dir" OPENROAD_EXE="$(command -v laypnr)" \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
+  POST_FLOORPLAN_TCL="$repo/tools/align_clocks.tcl" NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
   elapsed layout
   tail -30 "$out_dir/flow.log"
   echo "pnr $name: the flow failed, see $out_dir/flow.log" >&2
@@ -112,7 +112,7 @@ coarse_cells: true
 clock: ['clk']
 hints: ['in/stages']
 budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
-threads: $cores
+threads: ${EQCHECK_THREADS:-$cores}
 report_json: 'report.json'
 EOF
 if (cd "$proof_dir" && eqcheck --config job.yaml > eqcheck.log 2>&1); then
