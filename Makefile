@@ -279,7 +279,7 @@ CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asa
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 GATE_TB_FILES := $(shell sed -n '/^dv\//p; /^+incdir+dv/p' dv/tb_top/tb_top.f)
 
-gate-sim:
+gate-sim: build/code/pool_z$(GATE_SIZE).hex
 	@[ -f "$(GATE_NETLIST)" ] || { echo "gate-sim: $(GATE_NETLIST) not found, run make pnr" >&2; exit 1; }
 	@[ -n "$(word 2,$(CELL_MODELS))" ] || { echo "gate-sim: no cell models under FLOW_HOME" >&2; exit 1; }
 	@mkdir -p $(GATE_DIR)
