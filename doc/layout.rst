@@ -66,3 +66,46 @@ the port paths ran past the repair's cap on buffers.
 The slot buffer alone brings about 18,500 pins out, all six client ports at full width.
 ``syn/cts_repair.tcl`` runs after the clock tree and repairs hold again with a cap of 60 percent of
 the cells, then setup.
+
+Results
+-------
+
+The figures come from ``make pnr`` runs of the builds named, and each attempt below is a layout of
+the build with the settings of its time. Slacks are worst slacks after the final extraction, in ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 12 12 10 18
+
+   * - Build and attempt
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC, unrouted
+     - Proof of the routed netlist
+   * - ``slot_buffer_z256``, ports on ``clk``, default hold buffer cap
+     - -92.3
+     - -349.8
+     - +835.3
+     - -233.6
+     - 0, 0
+     - proved
+
+The slot buffer has 37,469 cells and the 18 ``fakeram7_256x256`` macros after synthesis. In the
+layout above, hold repair stopped at the default cap after 13,290 buffers with the port paths still
+failing, and the buffers it had placed on shared input nets cost the setup slack at WC. The second
+attempt, with the ports on ``clk_ports`` and ``syn/cts_repair.tcl``, has not completed. At its clock
+tree step the tree reached the registers at 451 to 556 ps at WC (105 ps of skew), the hook's hold
+repair met hold with 47,968 more buffers, and the setup repair that followed took some of them out
+again, so hold and setup repair were still alternating when the run ended.
+
+``top_z16`` synthesizes to 252,092 cells and 33 macros, and its netlist passes ``make gate-sim``
+(the smoke test and the reset check). Its layout has not been finished. The first attempt, with the
+ports on ``clk`` and on the block as it was before the learner followed Z, was stopped after the
+clock tree step: the tree reached the registers at 240 to 501 ps at WC, about 60,000 endpoints
+failed hold behind the reset input, hold repair stopped at its cap after 55,556 buffers and the worst
+setup slack fell from +289 ps to -24 ps. A run with ``clk_ports`` was stopped at the same step when
+the virtual clock was found still at zero latency after the tree, before the alignment was moved
+into a hook. The run with the hook, on the current RTL, was still in global placement after 20 minutes on
+a shared machine and was stopped, because it could not finish in the time we had.
