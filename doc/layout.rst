@@ -91,14 +91,20 @@ the build with the settings of its time. Slacks are worst slacks after the final
      - -233.6
      - 0, 0
      - proved
+   * - ``slot_buffer_z256``, ports on ``clk_ports``, ``syn/cts_repair.tcl``
+     - +407.1
+     - +37.2
+     - +818.3
+     - +1.9
+     - 0, 0
+     - proved
 
 The slot buffer has 37,469 cells and the 18 ``fakeram7_256x256`` macros after synthesis. In the
 layout above, hold repair stopped at the default cap after 13,290 buffers with the port paths still
 failing, and the buffers it had placed on shared input nets cost the setup slack at WC. The second
-attempt, with the ports on ``clk_ports`` and ``syn/cts_repair.tcl``, has not completed. At its clock
-tree step the tree reached the registers at 451 to 556 ps at WC (105 ps of skew), the hook's hold
-repair met hold with 47,968 more buffers, and the setup repair that followed took some of them out
-again, so hold and setup repair were still alternating when the run ended.
+attempt, with the ports on ``clk_ports`` and ``syn/cts_repair.tcl``, passes every check. Its tree
+reaches the registers at 451 to 556 ps at WC (105 ps of skew), and the routed netlist holds 115,942
+standard cells, 77,608 of them buffers, most placed by hold repair on the port paths.
 
 ``top_z16`` synthesizes to 252,092 cells and 33 macros, and its netlist passes ``make gate-sim``
 (the smoke test and the reset check). Its layout has not been finished. The first attempt, with the
