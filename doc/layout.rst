@@ -100,7 +100,7 @@ the build with the settings of its time. Slacks are worst slacks after the final
      - proved
 
 The slot buffer has 37,469 cells and the 18 ``fakeram7_256x256`` macros after synthesis. In the
-layout above, hold repair stopped at the default cap after 13,290 buffers with the port paths still
+first layout, hold repair stopped at the default cap after 13,290 buffers with the port paths still
 failing, and the buffers it had placed on shared input nets cost the setup slack at WC. The second
 attempt, with the ports on ``clk_ports`` and ``syn/cts_repair.tcl``, passes every check. Its tree
 reaches the registers at 451 to 556 ps at WC (105 ps of skew), and the routed netlist holds 115,942
