@@ -30,6 +30,7 @@ module tb_cache_dram (
   int unsigned     latency_max = 30;
   int unsigned     read_error_pct = 0;
   bit              hold_reads = 1'b0;  // no read data while set
+  bit              hold_last_beat = 1'b0;  // no last beat of a burst while set
   bit              write_error_next = 1'b0;
   bit              hold_writes = 1'b0;  // no write response while set
 
@@ -183,7 +184,11 @@ module tb_cache_dram (
           axi.rresp <= 2'b00;
           axi.rlast <= 1'b1;
         end else begin
-          foreach (reads[index]) if (reads[index].ready_cycle <= cycle) choices.push_back(index);
+          foreach (reads[index]) begin
+            if (reads[index].ready_cycle <= cycle &&
+                !(hold_last_beat && reads[index].sent == ENTRY_BEATS - 1))
+              choices.push_back(index);
+          end
           if (!hold_reads && choices.size() > 0 && $urandom_range(0, 99) >= r_gap_pct) begin
             automatic int pick = choices[$urandom_range(0, choices.size()-1)];
             automatic burst_t burst = reads[pick];
