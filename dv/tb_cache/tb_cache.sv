@@ -146,6 +146,24 @@ module tb_cache;
     while (!(requests_done > ticket)) @(posedge clk);
   endtask
 
+  // Requests posted together reach the port back to back, because nothing waits between them.
+  function automatic void post(request_t request);
+    requests_taken++;
+    requests.push_back(request);
+  endfunction
+
+  function automatic void post_lookup(int unsigned slot, int unsigned key);
+    request_t request;
+    request = '{slot: slot, key: key, exact_outcome: MASK_NONE, default: '0};
+    post(request);
+  endfunction
+
+  function automatic void post_prefetch(int unsigned key);
+    request_t request;
+    request = '{prefetch: 1'b1, key: key, exact_outcome: MASK_NONE, default: '0};
+    post(request);
+  endfunction
+
   task automatic prefetch(int unsigned key);
     request_t request;
     request = '{prefetch: 1'b1, key: key, exact_outcome: MASK_NONE, default: '0};
@@ -238,7 +256,11 @@ module tb_cache;
       lookup_if.lookup_prefetch <= request.prefetch;
       lookup_if.lookup_tid <= tid;
       do @(posedge clk); while (!(lookup_if.lookup_ready && rst_n));
-      lookup_if.lookup_valid <= 1'b0;
+      // Valid stays up when the next request goes out in this time step, because Verilator does
+      // not keep the order of two nonblocking writes to one signal across a resumed process.
+      if (!(requests.size() != 0 && (requests[0].prefetch ||
+            (!lookup_if.slot_live[requests[0].slot] && !slot_waiting[requests[0].slot]))))
+        lookup_if.lookup_valid <= 1'b0;
       requests_done++;
     end
   end
@@ -254,12 +276,15 @@ module tb_cache;
     return 1'b1;
   endfunction
 
+  tid_t result_order[$];
+
   always @(posedge clk) begin
     if (rst_n && lookup_if.result_valid) begin
       expect_t item;
       int      match;
       int      found;
       results_seen++;
+      result_order.push_back(lookup_if.result_tid);
       if (expected.size() == 0) begin
         fail($sformatf(
              "result for tid %0d/%0d with no lookup",
@@ -334,7 +359,7 @@ module tb_cache;
 
   task automatic wait_results();
     int unsigned guard = 0;
-    while (expected.size() != 0 || lookup_if.lookup_valid) begin
+    while (expected.size() != 0 || lookup_if.lookup_valid || requests_done < requests_taken) begin
       @(posedge clk);
       guard++;
       if (guard > 100000) begin
@@ -470,6 +495,99 @@ module tb_cache;
     learn_if.abandon <= 1'b0;
   endtask
 
+  // TAG STAGE PROBE
+  // The first cycle of every lookup in the tag stage, with the events of that cycle and of the one
+  // before, read off the ports of the tag stage. The meeting tests prove their cycle with it. The
+  // probe counts its own cycles, so its numbers compare only with each other.
+  typedef struct {
+    longint            cycle;
+    entry_addr_t       addr;
+    logic [1:0]        source;
+    bit                left;                // left the tag stage in this cycle
+    bit                allocated;
+    logic [LINE_W-1:0] alloc_line;
+    bit                hit;                 // counted in DEFECT_HITS
+    bit                alloc_before;        // a lookup allocated in the cycle before
+    entry_addr_t       alloc_addr_before;
+    bit                fill_end;            // a fill ended in this cycle
+    logic [LINE_W-1:0] fill_end_line;
+    bit                commit_end;          // the write response reached the tag stage
+    bit                commit_error;
+    bit                commit_error_before;
+    bit                abandon;             // the learner abandoned in this cycle
+    bit                abandon_before;
+    bit                registers_busy;      // every miss-status register in use
+  } decision_t;
+
+  typedef struct {
+    longint            cycle;
+    logic [LINE_W-1:0] line;
+    bit                stage_waiting;  // a lookup stays in the tag stage
+    bit                expander_idle;
+  } fill_end_t;
+
+  decision_t   decisions[$];
+  fill_end_t   fill_ends[$];
+  longint      race_cycles[$];  // learner taken while a prefetch was refused
+  longint      probe_cycle = 0;
+  bit          probe_loaded = 1'b0;
+  entry_addr_t probe_addr;
+  logic [1:0]  probe_source;
+  bit          probe_alloc = 1'b0;
+  entry_addr_t probe_alloc_addr;
+  bit          probe_commit_error = 1'b0;
+  bit          probe_abandon = 1'b0;
+
+  always @(posedge clk) begin
+    bit alloc_now;
+    alloc_now = u_dut.alloc_valid && !u_dut.u_tags.refill;
+    if (!rst_n) begin
+      probe_loaded = 1'b0;
+      probe_alloc = 1'b0;
+      probe_commit_error = 1'b0;
+      probe_abandon = 1'b0;
+    end else begin
+      if (probe_loaded) begin
+        decision_t decision;
+        decision.cycle = probe_cycle;
+        decision.addr = probe_addr;
+        decision.source = probe_source;
+        decision.left = u_dut.u_tags.in_ready;
+        decision.allocated = alloc_now;
+        decision.alloc_line = u_dut.alloc_line;
+        decision.hit = u_dut.u_tags.count_hit;
+        decision.alloc_before = probe_alloc;
+        decision.alloc_addr_before = probe_alloc_addr;
+        decision.fill_end = u_dut.fill_done;
+        decision.fill_end_line = u_dut.fill_done_line;
+        decision.commit_end = learn_if.commit_done;
+        decision.commit_error = learn_if.commit_done && learn_if.commit_error;
+        decision.commit_error_before = probe_commit_error;
+        decision.abandon = learn_if.abandon;
+        decision.abandon_before = probe_abandon;
+        decision.registers_busy = !u_dut.refill_room;
+        decisions.push_back(decision);
+      end
+      if (u_dut.fill_done) begin
+        fill_ends.push_back('{cycle: probe_cycle, line: u_dut.fill_done_line,
+                            stage_waiting: !u_dut.u_tags.in_empty && !u_dut.u_tags.in_ready,
+                            expander_idle: u_dut.expander_idle});
+      end
+      if (learn_if.lookup_valid && learn_if.lookup_ready && lookup_if.lookup_valid &&
+          lookup_if.lookup_prefetch && !lookup_if.lookup_ready) begin
+        race_cycles.push_back(probe_cycle);
+      end
+      probe_loaded = u_dut.u_tags.in_valid && u_dut.u_tags.in_ready;
+      probe_addr = u_dut.u_tags.in_addr;
+      probe_source = u_dut.u_tags.in_source;
+      probe_alloc = alloc_now;
+      probe_alloc_addr = u_dut.alloc_addr;
+      probe_commit_error = learn_if.commit_done && learn_if.commit_error;
+      probe_abandon = learn_if.abandon;
+    end
+    probe_cycle++;
+  end
+
   // RESET
   task automatic reset_dut(int unsigned cycles = 5);
     resets++;
@@ -542,6 +660,7 @@ module tb_cache;
   endfunction
 
   `include "tb_cache_tests.svh"
+  `include "tb_cache_meet.svh"
 
   // MAIN
   initial begin
@@ -590,6 +709,24 @@ module tb_cache;
       "wb_pinned": test_wb_pinned();
       "reset": test_reset();
       "random": test_random();
+      "meet_alloc_join": test_meet_alloc_join(1'b0);
+      "meet_offer_join": test_meet_alloc_join(1'b1);
+      "meet_alloc_tag": test_meet_stale_tag(1'b0);
+      "meet_offer_tag": test_meet_stale_tag(1'b1);
+      "meet_alloc_pin": test_meet_alloc_pin();
+      "meet_touch": test_meet_touch();
+      "meet_fill_end": test_meet_fill_end();
+      "meet_fill_pin": test_meet_fill_pin();
+      "meet_refill_join": test_meet_write_error(WRITE_ERROR_JOIN);
+      "meet_refill_prefetch": test_meet_write_error(WRITE_ERROR_PREFETCH);
+      "meet_write_error": test_meet_write_error(WRITE_ERROR_LOOKUP);
+      "meet_unpin_commit": test_meet_unpin_commit();
+      "meet_unpin_abandon": test_meet_unpin_abandon(1'b0);
+      "meet_abandon_cycle": test_meet_unpin_abandon(1'b1);
+      "meet_fill_hits": test_meet_fill_hits();
+      "meet_result_live": test_meet_result_live();
+      "meet_learn_prefetch": test_meet_learn_prefetch();
+      "meet_eight_mix": test_meet_eight_mix();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
