@@ -308,6 +308,7 @@ endtask
 // lookup or prefetch of the entry meets the response at the cycle.
 task automatic test_meet_write_error(write_error_case_e kind);
   int unsigned key;
+  int unsigned other;
   int unsigned writes;
   int unsigned learner = 0;
   entry_outcome_e outcome;
@@ -316,10 +317,16 @@ task automatic test_meet_write_error(write_error_case_e kind);
   decision_t late;
   longint start;
   key = key_in_set(9);
+  other = key_in_set(10);
   store(key, promoted_entry(key, 10));
+  store(other, promoted_entry(other, 11));
   learn_lookup(key, outcome, beats);
   learner++;
   if (outcome != ENTRY_PRESENT) fail("present entry not present to the learner");
+  // Another miss takes the register that the learner's fill used, so that the re-read's register
+  // no longer holds the entry's address by chance.
+  lookup(2, other);
+  wait_results();
   writes = u_dram.writes_done;
   u_dram.write_error_next = 1'b1;
   u_dram.hold_writes = 1'b1;
