@@ -46,11 +46,13 @@ SDC := syn/constraints.sdc
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/table.tsv
+PATCH_FAULTS := dv/tb_cache/patch_faults.tsv
 UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
-	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr model tool-versions tool-commands clean
+	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr model tool-versions tool-commands clean \
+	patch-faults
 
 help:
 	@echo "make lint elab test    checks run in CI"
@@ -64,6 +66,7 @@ help:
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
 	@echo "make mutants-equiv     equivalence proofs of the surviving mutants"
+	@echo "make patch-faults      deliberate test bugs in the cache's tag-stage bypasses, each against its test"
 	@echo "make model             model checks of the defect-map cache protocol, outside CI"
 	@echo "make tool-versions     versions of the EDA tools"
 
@@ -138,6 +141,13 @@ mutants: $(CODE_POOL)
 mutants-draw:
 	@[ -n "$(UNIT)" ] || { echo "mutants-draw: give UNIT=name" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --table $(MUTANT_TABLE)
+
+# Deliberate test bugs in the bypasses of the cache's tag stage, each run against the test that
+# must catch it.
+patch-faults:
+	$(PYTHON) dv/mutants/run.py --table $(PATCH_FAULTS) --build $(BUILD)/patch_faults \
+	  --sim-command '$(SIM_COMMAND)' --sim-lint-command '$(SIM_LINT_COMMAND)' --tests $(TEST_LIST) \
+	  --jobs $(JOBS) $(if $(IDS),--ids $(IDS))
 
 # Proofs of the mutants that no test can kill. Each also shows that a real change on the same
 # logic is not proved.

@@ -21,7 +21,10 @@ LINE_GONE = "line gone"
 
 
 def read_table(path):
+    """Rows of a table, which may open with comment lines before its header."""
     lines = Path(path).read_text().splitlines()
+    while lines and lines[0].startswith("#"):
+        lines.pop(0)
     if not lines or lines[0].split("\t") != COLUMNS:
         sys.exit(f"run: {path} does not start with the header {' '.join(COLUMNS)}")
     rows = []
@@ -33,7 +36,9 @@ def read_table(path):
 
 
 def write_table(path, rows):
-    text = "\t".join(COLUMNS) + "\n"
+    comments = [line for line in Path(path).read_text().splitlines() if line.startswith("#")]
+    text = "".join(line + "\n" for line in comments)
+    text += "\t".join(COLUMNS) + "\n"
     text += "".join("\t".join(row[column] for column in COLUMNS) + "\n" for row in rows)
     Path(path).write_text(text)
 
