@@ -306,6 +306,47 @@ Defect-map cache tests
 
 Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants, the owners of write-backs and every M-plane write.
 
+The tag stage decides on compares made a cycle earlier in the address stage, patched with the allocation, the register write and the LRU use of the decision before and with the fill end, write response, pin and unpin of its own cycle. The ``cache_meet_*`` tests below place a lookup at the exact cycle of each such event. Requests are posted and DRAM responses released at the falling clock edge, so that both simulators see them in the same cycle, and the DRAM slave can hold the last beat of a burst. A probe on the tag stage's ports records the first decision of every lookup with the events of that cycle and of the one before, and each test fails unless its lookup met its event at the intended cycle. Outcomes are judged against the transaction model, the DRAM read log and the statistics.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Meeting and expected outcome
+   * - ``cache_meet_alloc_join``, ``cache_meet_offer_join``
+     - a lookup of the address that the lookup ahead allocated, in the next cycle, or two cycles later behind a bubble so that its compare was made while the register write was pending. It joins the fill, and the entry is read once.
+   * - ``cache_meet_alloc_tag``, ``cache_meet_offer_tag``
+     - the same two cycles for a lookup of the address that the lookup ahead evicted, with every other way of the set pinned by slow fills and the evicting fill ending first. It waits, misses and reads its entry again, and never hits the new line.
+   * - ``cache_meet_alloc_pin``
+     - a prefetch into the set in the cycle after a miss took its last unpinned way is dropped and not counted
+   * - ``cache_meet_touch``
+     - a prefetch hits the oldest way of a full set and a miss follows in the next cycle. The miss replaces the next oldest way.
+   * - ``cache_meet_fill_end``
+     - a lookup decided in the cycle its entry's fill ends hits the new line, and the entry is read once
+   * - ``cache_meet_fill_pin``
+     - a prefetch decided in the cycle a fill ends with its owner still waiting, every other way pinned, is dropped
+   * - ``cache_meet_refill_join``, ``cache_meet_refill_prefetch``
+     - a learner write-back ends in an error with a lookup joined. A lookup in the cycle after the response reaches the tag stage, or a prefetch in that cycle, joins the re-read, which counts once in ``DEFECT_MISSES``.
+   * - ``cache_meet_write_error``
+     - a failed write-back with no owner, and a lookup in the cycle of the response. It misses, reads the old entry again and never sees the failed one.
+   * - ``cache_meet_unpin_commit``, ``cache_meet_unpin_abandon``
+     - every way of the set but the learner's is pinned. A prefetch decided in the cycle the learner's pin ends (OKAY response, or the cycle after an abandon) takes that way.
+   * - ``cache_meet_abandon_cycle``
+     - the same prefetch decided in the abandon's own cycle, where the specification releases the pin. Marked xfail, see the known issues.
+   * - ``cache_meet_fill_hits``
+     - a fill ends while the expander serves a hit and the next hit waits in the tag stage. The fill's owner is served before the waiting hit.
+   * - ``cache_meet_result_live``
+     - the slot's live bit falls in the cycle its result is due. No result is presented, and the slot's next lookup is answered.
+   * - ``cache_meet_learn_prefetch``
+     - the learner's lookup and a prefetch into the same set are offered in one cycle with one way unpinned. The learner goes first and takes the way, and the prefetch, decided in the next cycle, is dropped.
+   * - ``cache_meet_eight_mix``
+     - three lookups, the learner and four prefetches take all eight miss-status registers, and a prefetch decided in the next cycle is dropped
+
+Every bypass of the tag stage but one also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. The fourteen runs take about 20 seconds, so the target is cheap enough for CI.
+
+The exception is the filling state that the allocation of the cycle before writes into the set view. Removing it survived ``cache_meet_alloc_pin``, and by our reading it changes no outcome today, because the pending write already pins the line and the register patch turns a lookup of the same address into a join. It gets a row once the pin stops seeing the pending write.
+
 Targets
 -------
 
