@@ -49,12 +49,13 @@ SDC := syn/constraints.sdc
 
 # MUTANTS
 MUTANT_TABLE := dv/mutants/table.tsv
+PATCH_FAULTS := dv/tb_cache/patch_faults.tsv
 UNIT ?=
 IDS ?=
 
 .PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
 	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr gate-sim model tool-versions tool-commands \
-	clean
+	patch-faults clean
 
 help:
 	@echo "make lint elab test    checks run in CI"
@@ -68,6 +69,7 @@ help:
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
 	@echo "make mutants-equiv     equivalence proofs of the surviving mutants"
+	@echo "make patch-faults      deliberate test bugs in the cache's tag-stage bypasses, each against its test"
 	@echo "make model             model checks of the defect-map cache protocol, outside CI"
 	@echo "make pnr               synthesis, layout, layout checks and proofs of PNR_BUILDS, then gate-sim"
 	@echo "make gate-sim          the reduced-size top's netlist from make pnr in the simulator"
@@ -147,6 +149,13 @@ mutants: $(CODE_POOL) $(REDUCED_POOLS)
 mutants-draw:
 	@[ -n "$(UNIT)" ] || { echo "mutants-draw: give UNIT=name" >&2; exit 1; }
 	$(PYTHON) dv/mutants/draw.py --unit $(UNIT) --table $(MUTANT_TABLE)
+
+# Deliberate test bugs in the bypasses of the cache's tag stage, each run against the test that
+# must catch it.
+patch-faults:
+	$(PYTHON) dv/mutants/run.py --table $(PATCH_FAULTS) --build $(BUILD)/patch_faults \
+	  --sim-command '$(SIM_COMMAND)' --sim-lint-command '$(SIM_LINT_COMMAND)' --tests $(TEST_LIST) \
+	  --jobs $(JOBS) $(if $(IDS),--ids $(IDS))
 
 # Proofs of the mutants that no test can kill. Each also shows that a real change on the same
 # logic is not proved.
