@@ -31,7 +31,9 @@ VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assig
   -Wno-fatal
 ONLY ?=
 VERILATOR_COVERAGE ?= verilator_coverage
+# The Verilator half of make test is built with coverage and keeps one data file a run.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user
+COVERAGE_DATA = $(BUILD)/test/coverage
 
 # TEST INPUTS
 # The testbenches read the codeword pool from this path unless a +POOL= plusarg names another.
@@ -55,7 +57,7 @@ IDS ?=
 help:
 	@echo "make lint elab test    checks run in CI"
 	@echo "make format            formats every SystemVerilog file in place"
-	@echo "make coverage          line and branch coverage of the test list in Verilator"
+	@echo "make coverage          line, branch and cover-point figures of the last make test"
 	@echo "make fer               RTL frame failures against the floating-point reference"
 	@echo "make fer-rules         check-node rules in floating and fixed point (FER_SEED, default 7001)"
 	@echo "make mask-fer          block frame failures with and without learned stuck cells"
@@ -114,11 +116,15 @@ elab:
 $(CODE_POOL): dv/code/encode.py dv/code/ldpc_code.py dv/tests/cases/code_matrix.hex
 	$(PYTHON) dv/code/encode.py --seed $(POOL_SEED) --count $(POOL_COUNT) --out $@
 
+# A run of the whole list starts its coverage data afresh, and a run with ONLY replaces the data of
+# the tests it runs.
 test: $(CODE_POOL)
+	$(if $(ONLY),,rm -rf $(COVERAGE_DATA))
 	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/test --jobs $(JOBS) \
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
 	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
-	  --verilator-flags '$(VERILATOR_TEST_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)'
+	  --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)' \
+	  --coverage-dir $(COVERAGE_DATA)
 
 # SYNTHESIS
 synth:
@@ -146,16 +152,11 @@ mutants-equiv:
 	dv/mutants/prove_equiv.sh --build $(BUILD)/mutants_equiv --jobs $(JOBS)
 
 # COVERAGE
-# Line coverage counts branch arms as lines, so it serves for branch coverage too.
-coverage: $(CODE_POOL)
-	rm -rf $(BUILD)/coverage/data
-	$(PYTHON) dv/run_tests.py --list $(TEST_LIST) --build $(BUILD)/coverage --jobs $(JOBS) \
-	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' --simulators verilator \
-	  --verilator $(VERILATOR) --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' \
-	  --waivers $(WAIVERS) --only '$(ONLY)' --coverage-dir $(BUILD)/coverage/data
-	$(VERILATOR_COVERAGE) --write-info $(BUILD)/coverage/coverage.info $(BUILD)/coverage/data/*.dat
-	$(VERILATOR_COVERAGE) --annotate $(BUILD)/coverage/annotated --annotate-min 1 \
-	  $(BUILD)/coverage/data/*.dat
+# Figures come from the data that make test left, so the suite is never run twice.
+coverage:
+	$(PYTHON) dv/coverage.py --data $(COVERAGE_DATA) --out $(BUILD)/coverage --tests $(TEST_LIST) \
+	  --exclusions dv/coverage_exclusions.txt --plan doc/test_plan.rst \
+	  --verilator-coverage $(VERILATOR_COVERAGE)
 
 # FER
 FER_DIR := build/fer

@@ -178,6 +178,8 @@ class Runner:
                    "--top-module", test.top, *self.args.waivers, "-f", test.filelist]
         log = self.logs / f"{build_key(test)}.verilator_build.log"
         code, _, seconds = run_command(command, log, self.args.build_timeout, self.root)
+        with self.print_lock:
+            print(f"{'BUILD':<6} {build_key(test):<32} {'verilator':<10} {seconds:7.1f} s", flush=True)
         binary = directory / "simulation"
         if code == 0 and binary.is_file():
             return binary, ""
