@@ -19,6 +19,7 @@ rtl/bs_ram_1r1w.sv
 rtl/checkers/bs_ram_checker.sv
 rtl/checkers/bs_defect_cache_checker.sv
 rtl/checkers/bs_defect_cache_bind.sv
+dv/cover/bs_defect_cache_cover.sv
 +incdir+dv/tb_cache
 dv/tb_cache/tb_cache_pkg.sv
 dv/tb_cache/tb_cache_dram.sv

@@ -20,6 +20,13 @@ rtl/checkers/bs_stuck_learner_checker.sv
 rtl/checkers/bs_stuck_learner_bind.sv
 rtl/checkers/bs_ldpc_top_checker.sv
 rtl/checkers/bs_ldpc_top_bind.sv
+dv/cover/bs_apb_regs_cover.sv
+dv/cover/bs_job_scheduler_cover.sv
+dv/cover/bs_sense_rx_cover.sv
+dv/cover/bs_dec_term_cover.sv
+dv/cover/bs_defect_cache_cover.sv
+dv/cover/bs_stuck_learner_cover.sv
+dv/cover/bs_ldpc_top_cover.sv
 +incdir+dv/tb_top
 dv/model/bs_dec_model_pkg.sv
 dv/model/bs_ref_stall_pkg.sv
