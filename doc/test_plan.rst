@@ -228,6 +228,149 @@ Two more checks run in every top-level test.
 
 The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
 
+Coverage
+--------
+
+Coverage is collected from the Verilator half of ``make test``, so the suite runs once. Every Verilator test build is instrumented for line, branch and user coverage (``--coverage-line --coverage-user``) and each run writes its own data file into ``build/test/coverage``. A run of the whole list starts that folder afresh, and a run with ``ONLY`` replaces the files of the tests it runs. ``make coverage`` then merges the files with ``verilator_coverage`` and checks three things:
+
+- the line and the branch figure of the RTL, counted over ``rtl/`` without the checkers, must each reach 90%,
+- every line and arm in the exclusion file ``dv/coverage_exclusions.txt`` must still exist, and each has its reason there,
+- every cover point in the table below must be hit at least once.
+
+It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also names the tests of the list that left no data file. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them.
+
+Cover points
+------------
+
+The cover points are cover properties in ``dv/cover``, bound into the units next to their checkers and built into every testbench that contains the unit. Verilator counts each one in its data file. A covergroup would not serve, because Verilator's ``get_coverage()`` returns 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Hit when
+   * - ``bs_job_scheduler_cover.hard_read_error``
+     - a read of the hard step ends truncated, overrun or timed out
+   * - ``bs_job_scheduler_cover.hard_erased``
+     - the first read of a job is taken as an erased page
+   * - ``bs_job_scheduler_cover.hard_uncorrectable``
+     - the hard decode fails
+   * - ``bs_job_scheduler_cover.hard_crc_failed``
+     - the hard decode passes and its CRC-32 check fails
+   * - ``bs_job_scheduler_cover.hard_corrected``
+     - the hard decode passes its CRC-32 check
+   * - ``bs_job_scheduler_cover.soft2_read_error``
+     - a read of the 2-bit step ends in an error
+   * - ``bs_job_scheduler_cover.soft2_uncorrectable``
+     - the 2-bit decode fails
+   * - ``bs_job_scheduler_cover.soft2_crc_failed``
+     - the 2-bit decode passes and its CRC-32 check fails
+   * - ``bs_job_scheduler_cover.soft2_corrected``
+     - the 2-bit decode passes its CRC-32 check
+   * - ``bs_job_scheduler_cover.soft3_read_error``
+     - a read of the 3-bit step ends in an error
+   * - ``bs_job_scheduler_cover.soft3_uncorrectable``
+     - the 3-bit decode fails
+   * - ``bs_job_scheduler_cover.soft3_crc_failed``
+     - the 3-bit decode passes and its CRC-32 check fails
+   * - ``bs_job_scheduler_cover.soft3_corrected``
+     - the 3-bit decode passes its CRC-32 check
+   * - ``bs_job_scheduler_cover.mask_read_error``
+     - the read of a job that starts at the mask step ends in an error
+   * - ``bs_job_scheduler_cover.mask_none``
+     - a live lookup of the mask step answers MASK_NONE
+   * - ``bs_job_scheduler_cover.mask_bad``
+     - a live lookup of the mask step answers MASK_BAD
+   * - ``bs_job_scheduler_cover.mask_uncorrectable``
+     - the masked decode fails
+   * - ``bs_job_scheduler_cover.mask_crc_failed``
+     - the masked decode passes and its CRC-32 check fails
+   * - ``bs_job_scheduler_cover.mask_corrected``
+     - the masked decode passes its CRC-32 check
+   * - ``bs_job_scheduler_cover.meet_same_codeword``
+     - two jobs on one codeword in slots at once
+   * - ``bs_job_scheduler_cover.meet_same_tag``
+     - two jobs with one tag in slots at once
+   * - ``bs_job_scheduler_cover.meet_learn_same_codeword``
+     - two learning jobs on one codeword wait for or hold the learner
+   * - ``bs_job_scheduler_cover.meet_mask_bad_after_pass``
+     - MASK_BAD for a live lookup whose job passed its 3-bit decode
+   * - ``bs_apb_regs_cover.meet_submit_full``
+     - ``JOB_SUBMIT`` with the job queue full
+   * - ``bs_apb_regs_cover.meet_pop_empty``
+     - ``CPL_POP`` with the completion queue empty
+   * - ``bs_apb_regs_cover.meet_push_at_pop``
+     - a completion pushed in the cycle a ``CPL_POP`` takes effect
+   * - ``bs_apb_regs_cover.meet_take_at_submit``
+     - a job taken from the queue in the setup cycle of a ``JOB_SUBMIT``
+   * - ``bs_apb_regs_cover.meet_matrix_write_busy``
+     - a matrix window write while busy
+   * - ``bs_apb_regs_cover.meet_matrix_commit_busy``
+     - ``MATRIX_COMMIT`` while busy
+   * - ``bs_apb_regs_cover.meet_submit_matrix_invalid``
+     - ``JOB_SUBMIT`` while the matrix is not valid
+   * - ``bs_apb_regs_cover.meet_locked_busy``
+     - a write to a locked register while busy
+   * - ``bs_sense_rx_cover.rx_truncated``
+     - a read ends truncated
+   * - ``bs_sense_rx_cover.rx_overrun``
+     - a read ends overrun
+   * - ``bs_sense_rx_cover.rx_timeout``
+     - a read times out
+   * - ``bs_sense_rx_cover.rx_tid_drop``
+     - a packet whose identifier matches no outstanding read is dropped
+   * - ``bs_sense_rx_cover.meet_late_packet``
+     - the dropped packet carries the identifier of a read that timed out
+   * - ``bs_ldpc_top_cover.meet_beat_in_flush``
+     - a sense beat taken before the reset flush has ended
+   * - ``bs_dec_term_cover.term_early``
+     - a frame ends early on a zero syndrome
+   * - ``bs_dec_term_cover.term_limit_success``
+     - a frame ends at its iteration limit with a zero syndrome
+   * - ``bs_dec_term_cover.term_limit_failure``
+     - a frame ends at its iteration limit without one
+   * - ``bs_defect_tags_cover.lookup_hit``
+     - a lookup finds its line valid and starts the expander or answer stream
+   * - ``bs_defect_tags_cover.lookup_miss``
+     - a lookup allocates a line and a miss-status register
+   * - ``bs_defect_tags_cover.lookup_join_fill``
+     - a lookup joins the fill of its line
+   * - ``bs_defect_tags_cover.lookup_join_write_back``
+     - a lookup joins the learner's write-back of its line
+   * - ``bs_defect_tags_cover.lookup_bad_entry``
+     - a fill ends with the entry dropped by its checks or an error
+   * - ``bs_defect_tags_cover.lookup_stale``
+     - a lookup reaches the tag stage after its job left the slot
+   * - ``bs_defect_tags_cover.mshr_all_busy``
+     - all eight miss-status registers busy
+   * - ``bs_defect_tags_cover.set_all_pinned``
+     - a lookup meets a set with every way pinned
+   * - ``bs_defect_tags_cover.meet_two_lookups_one_fill``
+     - two lookups wait on one fill
+   * - ``bs_defect_tags_cover.meet_prefetch_in_fill``
+     - a prefetch of an entry whose fill is in flight
+   * - ``bs_defect_tags_cover.meet_prefetch_in_write_back``
+     - a prefetch of an entry whose write-back is in flight
+   * - ``bs_defect_tags_cover.meet_lookup_at_fill_end``
+     - a lookup in the cycle the last beat of its entry's fill is checked
+   * - ``bs_defect_tags_cover.meet_lookup_held_line``
+     - a lookup hits the line the learner holds before its commit
+   * - ``bs_defect_tags_cover.meet_reset_outstanding``
+     - reset with a DRAM read or a write-back outstanding
+   * - ``bs_defect_cache_cover.axi_read_error``
+     - an error response on a read beat
+   * - ``bs_defect_cache_cover.axi_write_error``
+     - an error response to a write-back
+   * - ``bs_mask_expander_cover.expander_stale_drop``
+     - the expander holds a lookup whose job has left the slot
+   * - ``bs_mask_expander_cover.meet_shared_address``
+     - the entry at a key's address holds another key's header
+   * - ``bs_stuck_learner_cover.learn_new_list_full``
+     - evidence found with the list of 64 new positions full
+   * - ``bs_stuck_learner_cover.learn_overflow``
+     - more than 64 positions meet in the merge, so the overflow count grows
+
 Deliberate test bugs
 --------------------
 

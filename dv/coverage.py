@@ -158,6 +158,7 @@ def main():
 
     # LINES AND BRANCHES
     used = set()
+    uncovered = []
     table = []
     total = [0, 0, 0, 0]
     for file in sorted(set(lines) | set(branches)):
@@ -178,6 +179,10 @@ def main():
             used.update((file, *hit) for hit in hits)
             if not hits:
                 branch_counts[key] = count
+        uncovered.extend(f"{file}:{number} line" for number, count in sorted(line_counts.items())
+                         if count == 0)
+        uncovered.extend(f"{file}:{key[0]} {key[2]}" for key, count in sorted(branch_counts.items())
+                         if count == 0)
         figures = [sum(count > 0 for count in line_counts.values()), len(line_counts),
                    sum(count > 0 for count in branch_counts.values()), len(branch_counts)]
         total = [a + b for a, b in zip(total, figures)]
@@ -191,6 +196,7 @@ def main():
     for file, (line_hit, line_total, branch_hit, branch_total) in table:
         report.append(f"{file:<34} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):5.1f}% "
                       f"{branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
+    report.extend(["", "not covered:", *(f"  {point}" for point in uncovered)])
     line_figure = percent(total[0], total[1])
     branch_figure = percent(total[2], total[3])
     report.append(f"{'RTL':<34} {total[0]:>5}/{total[1]:<5} {line_figure:5.1f}% "
