@@ -216,6 +216,10 @@ Top-level tests
      - with early termination off, a masked decode on a hit takes as many cycles from the last sense beat to the first output beat as the unmasked decode of the same planes
    * - ``defect_random``
      - good, corrupted, erroring and absent entries among ordinary jobs with sense faults and backpressure on every port, three seeds
+   * - ``flow_step_faults``
+     - a truncated, an overrun and a timed-out read at each step, the mask step as the first, and an all-ones read at the 2-bit and 3-bit steps, whose CRC-32 fails there and again in the masked decode
+   * - ``defect_bad_after_pass``
+     - a corrupted entry answered at a sweep of fill latencies around a 3-bit decode that passes, on both sides of the status beat
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 

@@ -130,11 +130,15 @@ module bs_job_scheduler_cover
   cover property (@(posedge clk) disable iff (!rst_n) learn_same_codeword);
 
   // The 3-bit decode passed, so the job no longer waits for the result it gets.
+  logic passed;
+
+  assign passed = result_slot.state inside {SLOT_DRAIN_WAIT, SLOT_DRAINING, SLOT_LEARN_WAIT,
+      SLOT_LEARNING, SLOT_LEARNED, SLOT_COMPLETE};
+
   meet_mask_bad_after_pass :
   cover property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_outcome == MASK_BAD && result_slot.live &&
-      result_slot.gen == result_tid.gen && result_slot.step == STEP_SOFT3 &&
-      result_slot.state != SLOT_MASK_WAIT);
+      result_slot.gen == result_tid.gen && result_slot.step == STEP_SOFT3 && passed);
 
 endmodule
 

@@ -811,6 +811,7 @@ module tb_top;
   end
   `include "tests_defect.svh"
   `include "tests_learn.svh"
+  `include "tests_paths.svh"
 
   // TEST DISPATCH
   initial begin
