@@ -195,6 +195,7 @@ class Runner:
         if self.args.coverage_dir:
             data = Path(self.args.coverage_dir).resolve() / f"{test.name}.dat"
             data.parent.mkdir(parents=True, exist_ok=True)
+            data.unlink(missing_ok=True)  # a run that dies early must not leave older data behind
             command.append(f"+verilator+coverage+file+{data}")
         log = self.logs / f"{test.name}.verilator.log"
         code, text, seconds = run_command(command, log, self.args.timeout, self.root)
