@@ -371,7 +371,7 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
    * - ``bs_mask_expander_cover.meet_shared_address``
      - the entry at a key's address holds another key's header
    * - ``bs_stuck_learner_cover.learn_new_list_full``
-     - evidence found with the list of 64 new positions full
+     - the list of new positions holds 64, which halts the scan
    * - ``bs_stuck_learner_cover.learn_overflow``
      - more than 64 positions meet in the merge, so the overflow count grows
 
