@@ -245,7 +245,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-The figures of the last run are those of the unit testbenches alone (``tb_ram``, ``tb_cache``, ``tb_decoder`` and ``tb_learner``, 49 runs), because the instrumented build of ``tb_top`` did not finish within the session on a loaded machine. Over the 24 RTL files that these testbenches contain, ``make coverage`` counted 830 of 830 lines and 665 of 667 branches (99.7%). The two open arms are the mask expander's ends for a lookup that went stale during its load and during its flush, which no unit test reaches. The register file, the scheduler, the receiver, the slot buffer, the formatter and the block top have no figure yet.
+The figures of the last run are those of the unit testbenches alone (``tb_ram``, ``tb_cache``, ``tb_decoder`` and ``tb_learner``, 53 runs), because the instrumented build of ``tb_top`` did not finish within the session on a loaded machine. Over the 24 RTL files that these testbenches contain, ``make coverage`` counted 830 of 830 lines and 665 of 667 branches (99.7%). The two open arms are the mask expander's ends for a lookup that went stale during its load and during its flush, which no unit test reaches. The register file, the scheduler, the receiver, the slot buffer, the formatter and the block top have no figure yet. Of the 23 cover points bound into those units, 18 were hit. The tag stage's stale lookup, the prefetch during a write-back, the lookup in the cycle its fill ends, the lookup of the held line and the expander's stale drop were not, and the 37 points of the top-level units have not been counted.
 
 Cover points
 ------------
