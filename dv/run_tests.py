@@ -178,6 +178,8 @@ class Runner:
                    "--top-module", test.top, *self.args.waivers, "-f", test.filelist]
         log = self.logs / f"{build_key(test)}.verilator_build.log"
         code, _, seconds = run_command(command, log, self.args.build_timeout, self.root)
+        with self.print_lock:
+            print(f"{'BUILD':<6} {build_key(test):<32} {'verilator':<10} {seconds:7.1f} s", flush=True)
         binary = directory / "simulation"
         if code == 0 and binary.is_file():
             return binary, ""
@@ -193,6 +195,7 @@ class Runner:
         if self.args.coverage_dir:
             data = Path(self.args.coverage_dir).resolve() / f"{test.name}.dat"
             data.parent.mkdir(parents=True, exist_ok=True)
+            data.unlink(missing_ok=True)  # a run that dies early must not leave older data behind
             command.append(f"+verilator+coverage+file+{data}")
         log = self.logs / f"{test.name}.verilator.log"
         code, text, seconds = run_command(command, log, self.args.timeout, self.root)

@@ -823,6 +823,7 @@ module tb_top;
   `include "tests_defect.svh"
   `include "tests_learn.svh"
   `include "tests_smoke.svh"
+  `include "tests_paths.svh"
 
   // TEST DISPATCH
   initial begin
