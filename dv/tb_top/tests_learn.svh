@@ -413,8 +413,29 @@ task automatic test_learn_capacity();
   flow_finish();
 endtask
 
+// Stuck cells against the data at fixed positions, one in each of count block columns spread
+// over column_low to column_high, with the lanes shifted by phase. The pattern does not depend on
+// the simulator's random stream, so a job that decodes in one simulator decodes in every one.
+task automatic learn_page_spread(input logic [29:0] key, input int source, input int unsigned count,
+                                 input int unsigned phase, output int unsigned position[$],
+                                 input int unsigned column_low = 0,
+                                 input int unsigned column_high = NUM_COLS - 1);
+  int unsigned word = source % pool_size;
+  int unsigned span = column_high - column_low + 1;
+  flash.set_page(key, word, 0, 0);
+  position.delete();
+  for (int unsigned i = 0; i < count; i++) begin
+    int unsigned column = column_low + (i * span) / count;
+    int unsigned lane = (97 * i + 53 * phase + 11) % Z;
+    int unsigned spot = Z * column + lane;
+    position.push_back(spot);
+    flash.add_stuck(key, spot, !flash.pool[word*NUM_COLS+column][lane]);
+  end
+endtask
+
 // DR5: consistent errors give more than 64 new positions a job. Cells stuck in the parity
-// columns are taken only once the scan column has come round, and then promoted.
+// columns are taken only once the scan column has come round, and then promoted. The 90 errors
+// of the information columns move to new lanes every job, so that only the parity cells repeat.
 task automatic test_learn_parity_columns();
   logic [29:0]  key;
   logic [29:0]  first_key;
@@ -430,15 +451,10 @@ task automatic test_learn_parity_columns();
   for (int n = 0; n < 5; n++) begin
     key = (n == 0) ? first_key : second_key;
     learn_drop_stuck(key);
-    learn_page(key, 13, 90, 0, transient, 0, INFO_COLS - 1);
+    learn_page_spread(key, 13, 90, n, transient, 0, INFO_COLS - 1);
+    if (n == 0)
+      for (int i = 0; i < 8; i++) parity.push_back(Z * (INFO_COLS + 2 * i) + (37 * i + 19) % Z);
     foreach (parity[i]) flash.add_stuck(key, parity[i], !learn_data_bit(key, parity[i]));
-    if (n == 0) begin
-      for (int i = 0; i < 8; i++) begin
-        int unsigned spot = Z * (INFO_COLS + 2 * i) + $urandom_range(Z - 1);
-        parity.push_back(spot);
-        flash.add_stuck(key, spot, !learn_data_bit(key, spot));
-      end
-    end
     learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, index);
     learn_wait_idle();
     learn_expect_job(index, STATUS_OK, 1'b1, "learning job");
