@@ -95,6 +95,8 @@ module bs_tb_dram_slave #(
   int unsigned write_latency_max = 40;
   bit          hold_reads = 1'b0;  // keep every read burst back until cleared
   bit          strays_after_reset = 1'b0;  // deliver the rest of abandoned reads after a reset
+  bit          hold_last[logic [ADDR_W-1:0]];  // reads of these entries keep their last beat back
+  bit          hold_responses = 1'b0;  // keep every write response back until cleared
   int          read_errors[logic [ADDR_W-1:0]];  // entry address to beat answered SLVERR
   bit          write_errors[logic [ADDR_W-1:0]];  // entry addresses whose writes get SLVERR
 
@@ -181,6 +183,21 @@ module bs_tb_dram_slave #(
     int unsigned open = 0;
     foreach (reads[i]) open += reads[i].size();
     return open;
+  endfunction
+
+  // A read of the entry at addr that has sent every beat but its last.
+  function automatic bit last_beat_waiting(logic [ADDR_W-1:0] addr);
+    foreach (reads[i]) begin
+      if (reads[i].size() > 0 && reads[i][0].addr == addr &&
+          reads[i][0].sent + 1 == reads[i][0].beats)
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A write whose data and address are in and whose response is not yet taken.
+  function automatic bit response_waiting();
+    return write_responded;
   endfunction
 
   function automatic bit quiet();
@@ -387,7 +404,10 @@ module bs_tb_dram_slave #(
       if (!m_axi_rvalid || m_axi_rready === 1'b1) begin
         choices.delete();
         foreach (reads[i]) begin
-          if (reads[i].size() > 0 && reads[i][0].ready_cycle <= cycle) choices.push_back(i);
+          if (reads[i].size() > 0 && reads[i][0].ready_cycle <= cycle && !(hold_last.exists(
+                  reads[i][0].addr
+              ) && reads[i][0].sent + 1 == reads[i][0].beats))
+            choices.push_back(i);
         end
         if (strays.size() > 0 && $urandom_range(99) < r_valid_pct) begin
           read_id = strays[0].id;
@@ -459,7 +479,8 @@ module bs_tb_dram_slave #(
         void'(responses.pop_front());
       end
       if (!m_axi_bvalid || m_axi_bready === 1'b1) begin
-        if (responses.size() > 0 && responses[0].ready_cycle <= cycle && $urandom_range(
+        if (responses.size() > 0 && responses[0].ready_cycle <= cycle &&
+            !(hold_responses && responses[0].record >= 0) && $urandom_range(
                 99
             ) < b_valid_pct) begin
           m_axi_bvalid <= 1'b1;
