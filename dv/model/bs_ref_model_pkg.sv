@@ -809,10 +809,12 @@ package bs_ref_model_pkg;
 
     // Hits and misses depend on cache timing. The cache drops the lookup of a job that has left
     // its slot, maybe before it is counted, so only lookups whose job waited for the result are
-    // sure to count.
+    // sure to count. A failed write-back with joined owners reads its entry again, and that read
+    // is a miss of no new lookup, so each learner write error allows one more count.
     function string check_defect_counts(longint unsigned hits, longint unsigned misses);
       longint unsigned low = defect_lookups_needed + learner_lookups;
-      longint unsigned high = defect_lookups + learner_lookups + defect_prefetches;
+      longint unsigned high = defect_lookups + learner_lookups + defect_prefetches +
+          stat[STAT_LEARN_ERRORS];
       if (hits + misses < low || hits + misses > high)
         return $sformatf(
             "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
