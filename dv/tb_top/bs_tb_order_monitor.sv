@@ -38,7 +38,11 @@ module bs_tb_order_monitor
     input logic [TID_W-1:0] lookup_tid,
     input logic             result_valid,
     input logic [TID_W-1:0] result_tid,
-    input logic [1:0]       result_outcome
+    input logic [1:0]       result_outcome,
+
+    // completion pushes and learner write responses
+    input logic cpl_push,
+    input logic write_response
 );
 
   localparam logic [1:0] OUTCOME_BUILT = 2'd1;  // MASK_BUILT of the defect package
@@ -56,6 +60,7 @@ module bs_tb_order_monitor
   int unsigned     dispatches = 0;
   int unsigned     drains = 0;
   int unsigned     ties = 0;  // slots that asked in the same cycle as another
+  int unsigned     drain_ties = 0;  // the same, for the formatter
   int unsigned     dispatches_contested = 0;  // served with another slot waiting
   int unsigned     drains_contested = 0;
 
@@ -69,6 +74,72 @@ module bs_tb_order_monitor
   bit              result_seen[NUM_SLOTS];
   logic [1:0]      result_kind[NUM_SLOTS];
   drain_op_e       drain_last_op[NUM_SLOTS];
+
+  // LEARNER ORDER
+  // Completions are pushed in the order the packets ended, and a job whose learner writes its
+  // entry is pushed only after the write response. Write-backs come in the same order, which
+  // the learner model checks, so each response belongs to the oldest job still waiting for one.
+  typedef struct {
+    int unsigned serial;
+    bit          writes;
+    bit          responded;
+  } finished_t;
+
+  finished_t       finished_q[$];
+  bit              noted[int unsigned];  // jobs whose packet has ended
+  int unsigned     first_open = 0;  // every job before it has been noted
+  int unsigned     learner_pushes = 0;  // pushes of jobs whose learner wrote
+  bit              push_seen = 1'b0;
+  bit              response_seen = 1'b0;
+
+  function automatic void note_packets();
+    finished_t entry;
+    if (model == null) return;
+    while (first_open < model.jobs.size() && (noted.exists(
+        first_open
+    ) || model.jobs[first_open].state == JOB_LOST))
+    first_open++;
+    for (int unsigned i = first_open; i < model.jobs.size(); i++) begin
+      if (noted.exists(i) || model.jobs[i].state != JOB_DONE) continue;
+      noted[i] = 1'b1;
+      entry.serial = model.jobs[i].serial;
+      entry.writes = model.jobs[i].learn_result.write;
+      entry.responded = 1'b0;
+      finished_q.push_back(entry);
+    end
+  endfunction
+
+  // A response with no job waiting is a stray one after a reset, which the block drops.
+  function automatic void write_responded();
+    foreach (finished_q[i]) begin
+      if (finished_q[i].writes && !finished_q[i].responded) begin
+        finished_q[i].responded = 1'b1;
+        return;
+      end
+    end
+  endfunction
+
+  function automatic void completion_pushed();
+    if (finished_q.size() == 0) begin
+      error("a completion pushed with no packet ended");
+      return;
+    end
+    // After a push out of turn the oldest job that could go is taken as the one pushed.
+    if (finished_q[0].writes && !finished_q[0].responded) begin
+      error($sformatf(
+            "a completion pushed while job %0d, whose packet ended first, waits for its learner write response",
+            finished_q[0].serial
+            ));
+      foreach (finished_q[i]) begin
+        if (!finished_q[i].writes || finished_q[i].responded) begin
+          finished_q.delete(i);
+          return;
+        end
+      end
+    end
+    if (finished_q[0].writes) learner_pushes++;
+    void'(finished_q.pop_front());
+  endfunction
 
   // DECODER STALLS
   // A frame whose start finds the decoder idle and long past its last frame runs alone, and the
@@ -149,6 +220,7 @@ module bs_tb_order_monitor
   endfunction
 
   function automatic void ask_drain(int unsigned slot, drain_op_e op);
+    if (drain_q.size() > 0 && drain_q[$].cycle == cycle) drain_ties++;
     push(drain_q, slot, op);
   endfunction
 
@@ -280,7 +352,14 @@ module bs_tb_order_monitor
     cycle <= cycle + 1;
     if (rst_n !== 1'b1) begin
       clear();
+      finished_q.delete();
+      if (model != null)
+        for (int unsigned i = first_open; i < model.jobs.size(); i++) noted[i] = 1'b1;
     end else begin
+      // A push or a response is judged a cycle late, once the packet of its cycle is noted.
+      note_packets();
+      if (response_seen) write_responded();
+      if (push_seen) completion_pushed();
       if (dec_start_valid === 1'b1 && dec_start_ready === 1'b1) begin
         check_dispatch(dec_start_slot, dec_start_mode, dec_start_use_mask);
         frame_started(dec_start_slot);
@@ -312,6 +391,11 @@ module bs_tb_order_monitor
       end
       if (defect_present && result_valid === 1'b1) take_result(result_tid, result_outcome);
     end
+  end
+
+  always @(posedge clk) begin
+    push_seen <= rst_n === 1'b1 && cpl_push === 1'b1;
+    response_seen <= rst_n === 1'b1 && write_response === 1'b1;
   end
 
   // The formatter reports the end of every command, and only a CRC check has a result.

@@ -277,7 +277,9 @@ module tb_top;
       .lookup_tid        (dut.defect_link.lookup_tid),
       .result_valid      (dut.defect_link.result_valid),
       .result_tid        (dut.defect_link.result_tid),
-      .result_outcome    (dut.defect_link.result_outcome)
+      .result_outcome    (dut.defect_link.result_outcome),
+      .cpl_push          (dut.job_link.cpl_valid && dut.job_link.cpl_ready),
+      .write_response    (m_axi_bvalid && m_axi_bready)
   );
 
   // HARNESS STATE
@@ -740,11 +742,12 @@ module tb_top;
   function automatic void check_order_end();
     string waiting = order.waiting();
     $display(
-        "order: %0d dispatches (%0d with another slot ready), %0d formatter commands (%0d with another slot waiting), %0d same-cycle requests",
+        "order: %0d dispatches (%0d with another slot ready), %0d formatter commands (%0d with another slot waiting), %0d same-cycle requests (%0d for the formatter)",
         order.dispatches, order.dispatches_contested, order.drains, order.drains_contested,
-        order.ties);
+        order.ties, order.drain_ties);
     $display("statistics: %0d reads with jobs in flight, %0d stall cycles over %0d frames alone",
              running_stat_checks, order.stall_exact, order.frames_alone);
+    $display("learner order: %0d completions pushed after a learner write", order.learner_pushes);
     if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});
   endfunction
 
