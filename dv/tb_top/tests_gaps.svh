@@ -236,86 +236,180 @@ task automatic test_flow_order_contested();
 endtask
 
 // STATISTIC SATURATION
-// Every statistic is preloaded a few counts under its ceiling, then jobs add more events than
-// that. A counter must stop at 2^32-1, and STAT_CLEAR must clear a saturated counter.
+// Every statistic is preloaded a few counts under its ceiling, then jobs of every kind run one
+// at a time and all sixteen are read after each of them. A counter must follow the model up to
+// 2^32-1 and stop there, and STAT_CLEAR must clear a saturated counter. The reordered schedule
+// of flow_hazard_top makes the decoder stall, so that STALL_CYCLES counts too. With one job at a
+// time no prefetch can be dropped, so DEFECT_HITS is exact: every lookup and prefetch counts,
+// and those that read DRAM count as misses.
 localparam longint unsigned STAT_CEILING = 64'hFFFF_FFFF;
+localparam int unsigned STAT_JOB_KINDS = 9;
 
 task automatic gaps_preload_stats(logic [31:0] value);
   @(negedge clk);
   for (int n = 0; n < NUM_STATS; n++) dut.u_regs.stat_q[n] = value;
 endtask
 
-task automatic test_flow_stats_saturate();
-  logic [31:0] value;
-  logic [29:0] key;
-  logic [7:0]  tag;
-  logic [31:0] start = 32'hFFFF_FFFD;
-  stat_e       name;
-  flow_setup();
-  running_stats_on = 1'b0;
-  wait_idle();
-  gaps_preload_stats(start);
-  for (int n = 0; n < NUM_STATS; n++) model.stat[n] = 0;
-  order.stats_cleared();
+// Events of statistic n that the model has seen since the preload.
+function automatic longint unsigned gaps_stat_events(int n);
+  case (n)
+    STAT_STALL_CYCLES: return order.stall_exact;
+    STAT_DEFECT_HITS:
+    return model.defect_lookups + model.learner_lookups + model.defect_prefetches -
+        model.stat[STAT_DEFECT_MISSES];
+    default: return model.stat[n];
+  endcase
+endfunction
 
-  // events of most kinds, three or more of each
-  flow_set_iter_limits(20, 20, 20, 20);
-  reg_write_ok(ADDR_SENSE_TIMEOUT, FLOW_TIMEOUT);
-  for (int n = 0; n < 3; n++) begin
-    key = flow_new_key();
-    flash.set_page(key, n + 9, RBER_HARD);
-    flash.add_fault(key, FAULT_LATE);
-    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
-    flow_job(RBER_SOFT2, STEP_HARD, STEP_SOFT2, key, tag);
-    key = flow_new_key();
-    flash.set_page(key, -1, 0);
-    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
-    key = flow_new_key();
-    flash.set_page(key, n, RBER_HARD);
-    flash.add_fault(key, FAULT_TRUNCATE, 40);
-    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
-    key = flow_new_key();
-    flash.set_page(key, n + 3, RBER_HARD);
-    flash.add_fault(key, FAULT_OVERRUN, 2);
-    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
-    key = flow_new_key();
-    flash.set_page(key, n + 6, RBER_HARD);
-    flash.add_fault(key, FAULT_WRONG_TID, n);
-    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
-  end
-  wait_idle();
-
+task automatic gaps_expect_saturating(input logic [31:0] start, input string after);
+  logic [31:0]     value;
+  longint unsigned expected;
+  stat_e           name;
   for (int n = 0; n < NUM_STATS; n++) begin
-    longint unsigned expected = longint'(start) + model.stat[n];
-    bit              bound = 1'b0;
-    if (n == STAT_STALL_CYCLES) begin
-      expected = longint'(start) + order.stall_exact;
-      bound = order.stall_unknown != 0;
-    end
+    expected = longint'(start) + gaps_stat_events(n);
     if (expected > STAT_CEILING) expected = STAT_CEILING;
     name = stat_e'(n);
     reg_read_ok(ADDR_STAT + 16'(4 * n), value);
-    if (bound ? value < 32'(expected) : value != 32'(expected))
+    if (n == STAT_STALL_CYCLES && order.stall_unknown != 0 ? value < 32'(expected) :
+        value != 32'(expected))
       tb_error($sformatf(
-               "STAT %0d (%s) preloaded to 0x%08h reads 0x%08h after %0d events, expected 0x%08h",
+               "after %s: STAT %0d (%s) preloaded to 0x%08h reads 0x%08h after %0d events, expected 0x%08h",
+               after,
                n,
                name.name(),
                start,
                value,
-               model.stat[n],
+               gaps_stat_events(
+                   n
+               ),
                32'(expected)
                ));
   end
-  foreach (model.stat[n]) begin
-    if (n != STAT_STALL_CYCLES && n < STAT_DEFECT_BAD && model.stat[n] < 3) begin
-      name = stat_e'(n);
-      if (n != STAT_CRC_FAILS)
-        tb_error($sformatf("only %0d events of %s, too few to saturate", model.stat[n], name.name()
-                 ));
+endtask
+
+// A key whose table entry no earlier key of the test uses.
+function automatic logic [29:0] gaps_fresh_key(ref bit used[logic [39:0]]);
+  logic [29:0] key;
+  do key = flow_new_key(); while (used.exists(model.key_entry_address(key)));
+  used[model.key_entry_address(key)] = 1'b1;
+  return key;
+endfunction
+
+// One job of each kind of event. Returns its name.
+task automatic gaps_stat_job(input int unsigned kind, input int unsigned round,
+                             ref bit used[logic [39:0]], output string what);
+  logic [29:0] key = gaps_fresh_key(used);
+  logic [39:0] address = model.key_entry_address(key);
+  int unsigned position[$];
+  logic        err;
+  case (kind)
+    0: begin
+      what = "a late packet";
+      flash.set_page(key, round + 9, RBER_HARD);
+      flash.add_fault(key, FAULT_LATE);
+      flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    end
+    1: begin
+      what = "an erased page";
+      flash.set_page(key, -1, 0);
+      flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    end
+    2: begin
+      what = "a truncated read";
+      flash.set_page(key, round, RBER_HARD);
+      flash.add_fault(key, FAULT_TRUNCATE, 40);
+      flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    end
+    3: begin
+      what = "an overrun";
+      flash.set_page(key, round + 3, RBER_HARD);
+      flash.add_fault(key, FAULT_OVERRUN, 2);
+      flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    end
+    4: begin
+      what = "a packet with a retired identifier";
+      flash.set_page(key, round + 6, RBER_HARD);
+      flash.add_fault(key, FAULT_WRONG_TID, round);
+      flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    end
+    5: begin
+      // the all-ones word of the team's code, read from a page just above the erased threshold
+      what = "a CRC-32 failure";
+      flash.set_erased(key, 80 + 20 * round);
+      flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_SOFT3);
+    end
+    6: begin
+      what = "a DRAM read error";
+      flash.set_page(key, round + 12, RBER_SOFT3);
+      dram.set_read_error(address);
+      model.set_read_error(address);
+      flow_submit(flow_new_tag(), key, PAGE_UPPER, STEP_SOFT2, STEP_MASK);
+    end
+    7: begin
+      what = "a learner commit";
+      learn_page(key, round + 15, 12, 0, position);
+      submit_job(flow_new_tag(), key, 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
+      if (err !== 1'b0) tb_error("JOB_SUBMIT of a learning job refused");
+    end
+    default: begin
+      what = "a learner write error";
+      learn_page(key, round + 18, 12, 0, position);
+      dram.write_errors[address] = 1'b1;
+      model.dram_write_errors[address] = 1'b1;
+      submit_job(flow_new_tag(), key, 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
+      if (err !== 1'b0) tb_error("JOB_SUBMIT of a learning job refused");
+    end
+  endcase
+endtask
+
+task automatic test_flow_stats_saturate();
+  logic [31:0]   value;
+  logic [31:0]   entries[$];
+  matrix_entry_t team[$];
+  matrix_entry_t image[$];
+  logic [29:0]   key;
+  logic [7:0]    tag;
+  logic [31:0]   start = 32'hFFFF_FFFD;
+  bit            used[logic [39:0]];
+  string         what;
+  stat_e         name;
+  flow_setup();
+  running_stats_on = 1'b0;
+  void'(read_matrix_file(matrix_path, entries));
+  foreach (entries[e]) team.push_back(matrix_entry_t'(entries[e][MATRIX_ENTRY_W-1:0]));
+  tb_decoder_pkg::hazard_schedule(team, image);
+  gaps_load_image(image);
+  flow_set_iter_limits(1, 2, 20, 20);
+  reg_write_ok(ADDR_SENSE_TIMEOUT, FLOW_TIMEOUT);
+  wait_idle();
+  gaps_preload_stats(start);
+  for (int n = 0; n < NUM_STATS; n++) model.stat[n] = 0;
+  model.defect_lookups = 0;
+  model.defect_lookups_needed = 0;
+  model.defect_prefetches = 0;
+  model.learner_lookups = 0;
+  order.stats_cleared();
+
+  // three events or more of every kind, each job alone
+  for (int unsigned round = 0; round < 3; round++) begin
+    for (int unsigned kind = 0; kind < STAT_JOB_KINDS; kind++) begin
+      gaps_stat_job(kind, round, used, what);
+      wait_idle();
+      gaps_expect_saturating(start, what);
     end
   end
+  for (int n = 0; n < NUM_STATS; n++) begin
+    name = stat_e'(n);
+    if (gaps_stat_events(n) < 3)
+      tb_error($sformatf(
+               "only %0d events of %s, too few to saturate", gaps_stat_events(n), name.name()));
+  end
+  if (order.stall_unknown != 0)
+    tb_error($sformatf("%0d frames did not run alone", order.stall_unknown));
 
   // a saturated counter clears, then counts again from zero
+  load_matrix(matrix_path);
+  flow_set_iter_limits(20, 20, 20, 20);
   gaps_preload_stats(32'hFFFF_FFFF);
   reg_write_ok(ADDR_STAT_CLEAR, 32'h1);
   for (int n = 0; n < NUM_STATS; n++) begin
