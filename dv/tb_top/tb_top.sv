@@ -814,6 +814,7 @@ module tb_top;
   end
   `include "tests_defect.svh"
   `include "tests_learn.svh"
+  `include "tests_joins.svh"
 
   // TEST DISPATCH
   initial begin

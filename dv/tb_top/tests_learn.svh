@@ -612,8 +612,12 @@ task automatic test_learn_set_race();
 endtask
 
 // DR4: two jobs on one codeword update the entry in turn, while mask-step jobs on it expand
-// the entry. The commits move counts and the scan column but keep the promoted set, so every
-// expansion must give the same mask, old entry or new.
+// the entry. The commits of the random rounds move counts and the scan column but keep the
+// promoted set, so every expansion must give the same mask, old entry or new. Which entry a
+// lookup gets there depends on when the commit starts inside the cache, so the rounds that
+// change the promoted set place the commit: a slot's lookup and the learner's join one fill,
+// and the commit, which promotes every slot, must wait until the slot has expanded the old
+// entry, so that a mixed expansion shows as a mask applied.
 task automatic test_learn_two_jobs();
   logic [29:0]  key;
   int unsigned  position[$];
@@ -647,6 +651,13 @@ task automatic test_learn_two_jobs();
                "%s ends 0x%08h", model.jobs[masked[i]].describe(), model.jobs[masked[i]].cpl));
   end
   learn_expect_dram(key);
+
+  // commits that change the promoted set, against an expansion of the old entry
+  reg_write_ok(ADDR_ITER_LIMITS, learn_limits());
+  dram.set_backpressure(100);
+  dram.set_latency(4, 20);
+  for (int round = 0; round < 3; round++)
+    joins_commit_against_owner(60 + 2 * round, 2 + 20 * round);
   flow_finish();
 endtask
 
