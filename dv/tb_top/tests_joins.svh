@@ -45,6 +45,13 @@ function automatic longint joins_beat_at(logic [TID_W-1:0] tid, int unsigned n);
   return -1;
 endfunction
 
+// A write-back of the entry at addr that has had its response.
+function automatic bit joins_write_answered(logic [39:0] addr);
+  foreach (dram.write_log[i])
+  if (dram.write_log[i].addr == addr && dram.write_log[i].response_cycle >= 0) return 1'b1;
+  return 1'b0;
+endfunction
+
 function automatic int unsigned joins_writes_to(logic [39:0] addr);
   int unsigned count = 0;
   foreach (dram.write_log[i]) if (dram.write_log[i].addr == addr) count++;
@@ -202,6 +209,7 @@ task automatic test_defect_fill_end_lookup();
   int          index;
   int          second;
   int          slot;
+  longint      submitted;
   string       offsets = "";
   joins_setup();
   flow_set_iter_limits(20, 1, 1, 20);
@@ -220,11 +228,11 @@ task automatic test_defect_fill_end_lookup();
     dram.hold_last[address] = 1'b1;
 
     // the prefetch fills all but the last beat, the lookup comes with the 3-bit read
+    submitted = cycle;
     learn_submit(key, STEP_SOFT2, STEP_MASK, 1'b0, index);
     `JOINS_WAIT(model.jobs[index].slot >= 0, 100_000, "slot for the job")
     slot = model.jobs[index].slot;
-    joins_lookup_at[slot] = -1;
-    `JOINS_WAIT(joins_lookup_at[slot] >= 0, 200_000, "lookup of the 3-bit read")
+    `JOINS_WAIT(joins_lookup_at[slot] >= submitted, 200_000, "lookup of the 3-bit read")
     if (!dram.last_beat_waiting(address)) tb_error("the fill did not wait at its last beat");
     wait_cycles(offset);
     dram.hold_last.delete(address);
@@ -368,6 +376,7 @@ task automatic joins_commit_against_owner(input int source, input int unsigned d
   int          joined;
   int          other;
   int          slot;
+  longint      submitted;
   key = flow_new_key();
   cached = flow_new_key();
   address = model.key_entry_address(key);
@@ -385,15 +394,21 @@ task automatic joins_commit_against_owner(input int source, input int unsigned d
   `JOINS_WAIT(model.jobs[learner].state == JOB_DONE, 400_000, "packet of the learning job")
   wait_cycles(1000);
 
-  // a hit of the cached entry, and the last beat a few cycles into its expansion
+  // A hit of the cached entry, and the last beat a few cycles into its expansion. The hit's
+  // packet is held until the learner's write response, so that the completion order does not
+  // depend on which of them ends first.
+  sink.hold = 1'b1;
+  submitted = cycle;
   learn_submit(cached, STEP_MASK, STEP_MASK, 1'b0, other);
   `JOINS_WAIT(model.jobs[other].slot >= 0, 100_000, "slot for the hit")
   slot = model.jobs[other].slot;
-  joins_lookup_at[slot] = -1;
-  `JOINS_WAIT(joins_lookup_at[slot] >= 0, 100_000, "lookup of the hit")
+  `JOINS_WAIT(joins_lookup_at[slot] >= submitted, 100_000, "lookup of the hit")
   wait_cycles(delay);
   if (!dram.last_beat_waiting(address)) tb_error("the fill did not wait at its last beat");
   dram.hold_last.delete(address);
+  `JOINS_WAIT(joins_write_answered(address), 400_000, "learner write response")
+  wait_cycles(200);
+  sink.hold = 1'b0;
   learn_wait_idle();
   joins_expect(joined, STATUS_OK, 1'b0, 1'b0, 1'b0, "slot joined with the learner");
   joins_expect(learner, STATUS_OK, 1'b0, 1'b0, 1'b1, "learner joined with a slot");
@@ -425,6 +440,7 @@ task automatic test_defect_writeback_replace();
   int          other;
   int          misses[3];
   int          slot;
+  longint      submitted;
   joins_setup();
   flow_set_iter_limits(1, 20, 1, 20);
   key = flow_new_key();
@@ -449,11 +465,11 @@ task automatic test_defect_writeback_replace();
   learn_submit(key, STEP_MASK, STEP_MASK, 1'b0, joined);
   `JOINS_WAIT(model.jobs[joined].reads > 0, 100_000, "3-bit read of the joined job")
   wait_cycles(1000);
+  submitted = cycle;
   learn_submit(cached, STEP_MASK, STEP_MASK, 1'b0, other);
   `JOINS_WAIT(model.jobs[other].slot >= 0, 100_000, "slot for the hit")
   slot = model.jobs[other].slot;
-  joins_lookup_at[slot] = -1;
-  `JOINS_WAIT(joins_lookup_at[slot] >= 0, 100_000, "lookup of the hit")
+  `JOINS_WAIT(joins_lookup_at[slot] >= submitted, 100_000, "lookup of the hit")
   dram.hold_responses = 1'b0;
   foreach (misses[i]) learn_submit(others[i], STEP_MASK, STEP_MASK, 1'b0, misses[i]);
   learn_wait_idle();
