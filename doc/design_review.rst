@@ -91,7 +91,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Cache lines were to be tagged by key. Two keys that share a table entry then get two lines, the learner's commit for one leaves the other line holding the old entry, and a later commit from that stale copy overwrites the newer entry in DRAM.
      - high
      - Lines are tagged by the entry's DRAM address, so one line serves every key of an entry, and the entry belongs to the key in its header.
-     - top test ``defect_wait_fill`` (two keys of one entry, one read). A learner commit through a shared entry has no directed test yet, see the known issues.
+     - top tests ``defect_wait_fill`` (two keys of one entry, one read) and ``defect_shared_commit`` (learner commits for both keys of one entry in turn)
    * - DM2
      - The 6-bit generation wraps while a lookup of a finished job still waits on its fill, so the lookup matches the slot's new live lookup and writes its mask into another job's M plane.
      - high

@@ -292,3 +292,5 @@ Each finding gives a directed test at the block's ports. The AXI slave of the te
 - T10, failed write-back with joined owners (F9). As T9, with SLVERR on the B response. Expected: one AR for A after the response, and A's result from the entry read back.
 - T11, commit against a waiting fill owner. A slot's lookup and the learner's lookup of key A join one fill, and the expander is busy with a hit of another slot when the last beat arrives. The learner commits at once. Expected: the first beat of the commit is written into the line only after the slot's M plane has been built from the old entry.
 - T12, replacement against owners of a write-back (F10). As T9 with an OKAY response, while misses of three other keys of A's set arrive and the expander is busy. Expected: none of them takes A's way before A's owner has been served.
+
+At the top level T7 to T12 are the tests ``defect_fill_end_lookup``, ``defect_bad_fill_owners``, ``defect_join_writeback``, ``defect_writeback_error_owners``, ``defect_commit_waits_owner`` and ``defect_writeback_replace``. T7 and T11 place the last R beat by a sweep of release times, not at a cycle seen inside the cache.

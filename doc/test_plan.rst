@@ -21,7 +21,7 @@ Testbenches
    * - ``tb_learner``
      - ``bs_stuck_learner`` alone, with a cache model that answers every outcome with random delays and write errors, and a slot buffer model with the two-cycle read latency. A reference model (``dv/tb_learner/tb_learner_model_pkg.sv``) predicts every committed entry beat for beat, or the abandon, and the testbench checks the learned flag and the statistic pulses of every job.
    * - ``tb_top``
-     - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
+     - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave that can also hold the last beat of a chosen entry's read or every write response until the test releases it. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
 
 Decoder tests
 -------------
@@ -145,9 +145,11 @@ Top-level tests
    * - ``flow_hazard_top``
      - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
    * - ``flow_stats_saturate``
-     - every statistic preloaded three counts under 2^32-1, then more events than that, and ``STAT_CLEAR`` of saturated counters
+     - every statistic preloaded three counts under 2^32-1, then jobs one at a time with every kind of event (CRC-32 failures, DRAM read errors, learner commits and write errors among them) on the reordered schedule of ``flow_hazard_top``, all sixteen read after each job against the model, ``DEFECT_HITS`` exactly, and ``STAT_CLEAR`` of saturated counters
    * - ``flow_order_contested``
      - the output sink holds its first beat while every slot finishes, so that slots queue for the formatter, with status-only jobs mixed in
+   * - ``flow_order_tie``
+     - a MASK_NONE result of one slot and a truncated read end of another ask the formatter in the same cycle, with the lower slot on either side. The result's fill is held at its last beat and released across the truncation, which follows a planned gap, and a first trial measures the offset that makes the two meet
    * - ``regs_meet_take_submit``
      - ``JOB_SUBMIT`` swept across the first take after the flush, with 15 and 16 jobs queued
    * - ``regs_meet_push_pop``
@@ -169,7 +171,7 @@ Top-level tests
    * - ``learn_capacity``
      - a full list meets 90 new positions: 64 taken in scan order from the entry's scan column, survivors by promoted, count, age and position, the overflow count saturating
    * - ``learn_parity_columns``
-     - more than 64 consistent errors a job, with cells stuck in block columns 128 to 143 that are taken once the scan column reaches them and then promoted (DR5)
+     - more than 64 consistent errors a job, with cells stuck in block columns 128 to 143 that are taken once the scan column reaches them and then promoted (DR5). The errors sit at fixed positions, one a block column, so that every job decodes whatever the simulator's random stream
    * - ``learn_miscorrection``
      - the all-ones codeword read from pages that are not erased decodes with zero syndrome and fails the CRC-32, and nothing is written to the table
    * - ``learn_write_error``
@@ -177,7 +179,7 @@ Top-level tests
    * - ``learn_set_race``
      - learning and mask-step jobs on nine keys of one cache set with slow DRAM, so that prefetches fill and evict the set while the learner holds its line (R3, DR4)
    * - ``learn_two_jobs``
-     - learning and mask-step jobs on one codeword, whose commits move counts but keep the promoted set, so every mask expansion overlapping a commit must give the same mask (DR4)
+     - learning and mask-step jobs on one codeword, whose commits move counts but keep the promoted set, so every mask expansion overlapping a commit must give the same mask (DR4). Three more rounds run commits that promote a whole entry while a slot joined to the same fill must expand the old one, so that a mixed expansion shows as a mask applied
    * - ``learn_reset``
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
@@ -206,6 +208,18 @@ Top-level tests
      - a lookup that outlives its timed-out job, and results that arrive around the end of their job at a sweep of fill latencies, never reach the slot's next job (DR8)
    * - ``defect_generation_wrap``
      - a stale lookup still waiting when the slot's generation comes round to its value again
+   * - ``defect_shared_commit``
+     - two keys of one table entry learned in turn, each commit starting from an empty entry because the other key owns the line, one DRAM read for both keys, and mask jobs of both keys after every commit (DM1)
+   * - ``defect_fill_end_lookup``
+     - the last beat of a prefetch's fill released at offsets of 0 to 9 cycles after a lookup of the same entry, one DRAM read and a hit at every offset, counts exact (T7)
+   * - ``defect_bad_fill_owners``
+     - two slots and the learner joined to a fill that ends with SLVERR: both slots get MASK_BAD, the learner abandons, one read and one ``DEFECT_BAD`` (T8)
+   * - ``defect_join_writeback``, ``defect_writeback_error_owners``
+     - a lookup joins a write-back whose response is held while a hit of another entry is served, then gets the new entry after OKAY, or the old entry from a second read after SLVERR (T9, T10)
+   * - ``defect_commit_waits_owner``
+     - a slot and the learner joined to one fill whose last beat arrives while a hit keeps the expander busy. The commit promotes every slot, so the slot must show the old entry's mask (T11)
+   * - ``defect_writeback_replace``
+     - a lookup joined to a write-back answered OKAY while a hit keeps the expander busy and three misses fill the set, after which the owner must get the new entry (T12)
    * - ``defect_table_size``
      - every ``DEFECT_SIZE`` from 0 to 20, two reserved sizes and bases that wrap at 2^40, every read address checked (DR11)
    * - ``defect_reset``
@@ -219,11 +233,11 @@ Top-level tests
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
-Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch, because hits depend on cache timing and the cache drops the lookups of jobs that have left their slot.
+Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
 
 Two more checks run in every top-level test.
 
-- An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. The monitor follows the scheduler's defect lookups, so a slot after a failed 3-bit decode becomes ready when its live lookup answers MASK_BUILT, and a mask-start read becomes ready once its read has ended and its result has arrived. The end of each test prints how many dispatches and commands were served while another slot waited, because only those test the order.
+- An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. The monitor follows the scheduler's defect lookups, so a slot after a failed 3-bit decode becomes ready when its live lookup answers MASK_BUILT, and a mask-start read becomes ready once its read has ended and its result has arrived. The end of each test prints how many dispatches and commands were served while another slot waited, and how many formatter requests came in the same cycle as another, because only those test the order. The monitor also checks the learner's place in the completion order: entries are pushed in the order the output packets ended, and the entry of a job whose learner writes its entry is pushed only after the write response.
 - Statistics are compared exactly whenever the block is idle. In the job-flow tests they are also read after every finished job, and each must then lie between the model's count at the newest moment whose jobs in flight have all finished and the model's count now. ``STALL_CYCLES`` is predicted per frame from the hazard timing of the specification. A frame that starts with the decoder idle for 200 cycles runs alone and its prediction is exact. Other frames only give a lower bound.
 
 The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
