@@ -827,7 +827,9 @@ module tb_top;
   `include "tests_learn.svh"
   `include "tests_smoke.svh"
   `include "tests_paths.svh"
+`ifndef BS_GATE_LEVEL
   `include "tests_joins.svh"
+`endif
 
   // TEST DISPATCH
   initial begin
