@@ -203,8 +203,9 @@ mask-fer-sweep: $(CODE_POOL)
 	$(PYTHON) dv/run_tests.py --list $(MASK_SWEEP_DIR)/sweep.list --build $(MASK_SWEEP_DIR)/run \
 	  --simulators sim --jobs $(JOBS) --timeout $(FER_TIMEOUT) --sim-command '$(SIM_COMMAND)'
 	@for wear in $(MASK_SWEEP_WEARS); do \
-	  awk -v wear=$$wear '{ frames++; if ($$2 == 0) failures++ } \
+	  awk -v wear=$$wear '{ frames++; if ($$2 == 0) failures++; if (NF != 5 || $$2 == 1 && $$5 != 0) bad++ } \
 	    END { if (frames != 100) { print "wear " wear ": " frames + 0 " frames, 100 expected"; exit 1 } \
+	          if (bad) { print "wear " wear ": " bad " lines malformed or OK without a zero syndrome"; exit 1 } \
 	          print "wear " wear ": " failures + 0 " failures of 100" }' $(MASK_SWEEP_DIR)/plain_$$wear.txt; \
 	done
 

@@ -59,7 +59,7 @@ def main():
     try:
         frames = read_settings(os.path.join(args.dir, "frames_settings.txt"))["frames"]
         reference = read_results(os.path.join(args.dir, "frames_float.txt"), frames, 3)
-        rtl = read_results(rtl_path, frames, 4)
+        rtl = read_results(rtl_path, frames, 5)
         fixed_path = os.path.join(args.dir, "frames_fixed.txt")
         fixed = read_results(fixed_path, frames, 4) if os.path.exists(fixed_path) else None
     except (OSError, KeyError, ValueError, ResultError) as error:
@@ -67,23 +67,33 @@ def main():
         return 2
 
     float_fails = sum(1 for success, _ in reference if not success)
-    rtl_fails = sum(1 for success, _, word_ok in rtl if not (success and word_ok))
+    rtl_fails = sum(1 for success, _, word_ok, _ in rtl if not (success and word_ok))
     ratio = rtl_fails / float_fails if float_fails else float("inf") if rtl_fails else 0.0
     passed = rtl_fails <= TARGET_RATIO * float_fails
+
+    # Success must leave a codeword, whatever the termination rule decided
+    unsatisfied = [n for n in range(frames) if rtl[n][0] and rtl[n][3] != 0]
+    wrong_words = [n for n in range(frames) if rtl[n][0] and not rtl[n][2]]
 
     print("frames               %d" % frames)
     print("float BP failures    %d" % float_fails)
     print("RTL failures         %d" % rtl_fails)
     print("ratio                %.3f (limit %.1f)" % (ratio, TARGET_RATIO))
+    print("successes on another codeword %d" % len(wrong_words))
+    print("successes with a nonzero syndrome %d" % len(unsatisfied))
+    for n in unsatisfied[:10]:
+        print("  frame %d: %d unsatisfied checks" % (n, rtl[n][3]))
+    if unsatisfied:
+        passed = False
 
     # Per-frame agreement with the bit-exact model
     if fixed is not None:
         fixed_fails = sum(1 for success, _, word_ok in fixed if not (success and word_ok))
-        differing = [n for n in range(frames) if rtl[n] != fixed[n]]
+        differing = [n for n in range(frames) if rtl[n][:3] != fixed[n]]
         print("fixed-point failures %d" % fixed_fails)
         print("frames differing from the fixed-point model: %d" % len(differing))
         for n in differing[:10]:
-            print("  frame %d: RTL %s, model %s" % (n, rtl[n], fixed[n]))
+            print("  frame %d: RTL %s, model %s" % (n, rtl[n][:3], fixed[n]))
         if args.exact and differing:
             passed = False
     elif args.exact:

@@ -12,7 +12,8 @@ class ResultError(Exception):
 
 
 def read_run(directory, mode, frames):
-    # one line per frame: frame, success, iterations, mask applied
+    # one line per frame: frame, success, iterations, mask applied, and the unsatisfied checks of
+    # the block's word at its last successful decode (-1 when no decode succeeded)
     rows = {}
     paths = sorted(glob.glob(os.path.join(directory, "%s_*.txt" % mode)))
     if not paths:
@@ -23,11 +24,14 @@ def read_run(directory, mode, frames):
                 fields = line.split()
                 if not fields:
                     continue
-                if len(fields) != 4:
-                    raise ResultError("%s line %d: expected 4 fields" % (path, number))
-                frame, success, iterations, masked = (int(x) for x in fields)
+                if len(fields) != 5:
+                    raise ResultError("%s line %d: expected 5 fields" % (path, number))
+                frame, success, iterations, masked, unsatisfied = (int(x) for x in fields)
                 if frame in rows:
                     raise ResultError("%s: frame %d given twice" % (path, frame))
+                if success and unsatisfied != 0:
+                    raise ResultError("%s: frame %d completed OK with %d unsatisfied checks"
+                                      % (path, frame, unsatisfied))
                 rows[frame] = (success, iterations, masked)
     missing = [frame for frame in range(frames) if frame not in rows]
     if missing:

@@ -100,6 +100,9 @@ def _fixed_batch(task):
     words, planes = make_frames(seed, first, count, wear, _state["encoder"])
     llr = np.asarray(table)[ch.region_index(planes, MODE)]
     decoded, success, iterations = _state["fixed"].decode(llr, offset, LIMIT, True, arithmetic)
+    unsatisfied = np.nonzero(success & ~_state["code"].is_codeword(decoded))[0]
+    if len(unsatisfied):
+        raise RuntimeError("%s: frame %d succeeded with a nonzero syndrome" % (arithmetic.name, first + unsatisfied[0]))
     word_ok = (decoded == words).all(axis=1)
     return first, success, iterations, word_ok
 

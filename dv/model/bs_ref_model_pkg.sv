@@ -199,9 +199,11 @@ package bs_ref_model_pkg;
     learn_result_t    learn_result;
     plane_t           x;
     plane_t           stored;
+    int               rtl_unsatisfied;  // checks failed by the block's word at its last success
 
     function new();
       state = JOB_QUEUED;
+      rtl_unsatisfied = -1;
       slot = -1;
       reads = 0;
       decodes = 0;

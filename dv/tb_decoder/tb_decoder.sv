@@ -209,8 +209,8 @@ module tb_decoder;
            frame.iterations
            ));
 
+    unsatisfied = model.syndrome_weight(x);
     if (success === 1'b1) begin
-      unsatisfied = model.syndrome_weight(x);
       if (unsatisfied != 0)
         fail($sformatf("%s: declared success, X fails %0d checks", name, unsatisfied));
       if (frame.success) begin
@@ -252,7 +252,15 @@ module tb_decoder;
     if (success === 1'b1) success_count++;
     checked_count++;
     if (results_handle != 0)
-      $fdisplay(results_handle, "%0d %0d %0d %0d", frame.id, success === 1'b1, iterations, word_ok);
+      $fdisplay(
+          results_handle,
+          "%0d %0d %0d %0d %0d",
+          frame.id,
+          success === 1'b1,
+          iterations,
+          word_ok,
+          unsatisfied
+      );
 
     done_count++;
     if (!frame.success) fail_count++;

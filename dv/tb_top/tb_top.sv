@@ -364,6 +364,49 @@ module tb_top;
     end
   end
 
+  // DECODED WORD CHECK
+  // The decoder's X writes are kept per slot. Every decode that reports success must leave a word
+  // with a zero syndrome under the loaded matrix, whatever the termination rule decided.
+  plane_t      x_written[NUM_SLOTS];
+  int unsigned words_checked = 0;
+
+  function automatic void check_decoded_word(int unsigned slot);
+    int unsigned unsatisfied;
+    if (slot >= NUM_SLOTS) begin
+      tb_error($sformatf("decoder reports success for slot %0d", slot));
+      return;
+    end
+    if (!model.dec.matrix_ok) begin
+      tb_error($sformatf("slot %0d: decoder reports success without a valid matrix", slot));
+      return;
+    end
+    for (int c = 0; c < NUM_COLS; c++) begin
+      if ($isunknown(x_written[slot][c])) begin
+        tb_error($sformatf("slot %0d: decoder reports success, X column %0d never written", slot, c
+                 ));
+        return;
+      end
+    end
+    unsatisfied = model.dec.syndrome_weight(x_written[slot]);
+    if (model.slot_job[slot] != null) model.slot_job[slot].rtl_unsatisfied = unsatisfied;
+    if (unsatisfied != 0)
+      tb_error($sformatf(
+               "slot %0d: decoder reports success, its word fails %0d checks", slot, unsatisfied));
+    words_checked++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n === 1'b1 && model != null) begin
+      if (dut.dec_write_port.en === 1'b1 && dut.dec_write_port.we === 1'b1 &&
+          dut.dec_write_port.planes[PLANE_X] === 1'b1 && dut.dec_write_port.slot < NUM_SLOTS &&
+          dut.dec_write_port.addr < NUM_COLS)
+        x_written[dut.dec_write_port.slot][dut.dec_write_port.addr] =
+            dut.dec_write_port.wdata[PLANE_X];
+      if (dut.dec_link.done_valid === 1'b1 && dut.dec_link.done_success === 1'b1)
+        check_decoded_word(dut.dec_link.done_slot);
+    end
+  end
+
   // RESET BEHAVIOUR AT THE PORTS
   always @(posedge clk) begin
     if (rst_n !== 1'b1 && !power_on) begin
@@ -745,6 +788,7 @@ module tb_top;
         order.ties);
     $display("statistics: %0d reads with jobs in flight, %0d stall cycles over %0d frames alone",
              running_stat_checks, order.stall_exact, order.frames_alone);
+    $display("decoded words: %0d successes checked for a zero syndrome", words_checked);
     if (waiting != "" && rst_n === 1'b1) tb_error({"order: requests never served:", waiting});
   endfunction
 
@@ -757,6 +801,13 @@ module tb_top;
       tb_error($sformatf("%0d jobs never completed:%s", model.outstanding(), model.pending_list()));
     tb_errors += apb.errors;
     check_order_end();
+    foreach (model.jobs[i]) begin
+      if (model.jobs[i].state == JOB_DONE && model.jobs[i].status == STATUS_OK &&
+          model.jobs[i].send_data && model.jobs[i].rtl_unsatisfied != 0)
+        tb_error($sformatf(
+                 "%s completed OK without a decoded word of zero syndrome", model.jobs[i].describe()
+                 ));
+    end
     $display(
         "%0t test %s seed %0d: %0d jobs, %0d packets, %0d sense requests, %0d timed out (%0d by the guard), %0d packets to drop, %0d errors",
         $time, test_name, seed, model.jobs.size(), sink.packets, flash.requests, flash.late_reads,

@@ -837,8 +837,18 @@ task automatic test_mask_fer();
     if (masked && ok && !job.cpl.flags.mask_applied)
       tb_error($sformatf("frame %0d decoded without its mask", n));
     if (!ok) failures++;
+    if (ok && job.rtl_unsatisfied != 0)
+      tb_error($sformatf("frame %0d completed OK without a checked codeword", n));
     if (handle != 0)
-      $fdisplay(handle, "%0d %0d %0d %0d", n, ok, job.cpl.iterations, job.cpl.flags.mask_applied);
+      $fdisplay(
+          handle,
+          "%0d %0d %0d %0d %0d",
+          n,
+          ok,
+          job.cpl.iterations,
+          job.cpl.flags.mask_applied,
+          job.rtl_unsatisfied
+      );
   end
   if (handle != 0) $fclose(handle);
   $display("mask fer: %s, wear %0.3f, frames %0d to %0d, %0d failures", mode, wear, first,
