@@ -59,7 +59,7 @@ Code and number formats
    * - APP value
      - 6-bit two's complement, -31 to 31, saturating
    * - check-node magnitude
-     - 4 bits, the magnitude of Q saturated to 15
+     - 3 bits, the magnitude of Q saturated to 7
    * - clock
      - one domain, 480 MHz, one synchronous reset
 
@@ -185,7 +185,7 @@ Conventions: a circulant of layer k at block column c with shift s connects chec
 
 The matrix RAM holds edges 0 to E-1 in schedule order. Layer k (0 to 15) is the k-th run of edges closed by an entry with ``last`` set, and the position p of an edge inside its layer counts from 0. The channel LLR L(c, j) is the mapper's output for bit (c, j).
 
-The state of a frame is APP(c, j) for every bit, a record of min1, min2 (4-bit unsigned), idx (6-bit edge position) and the sign product S per layer k and row r, and a sign sgn(e, r) per edge e and row r.
+The state of a frame is APP(c, j) for every bit, a record of min1, min2 (3-bit unsigned), idx (6-bit edge position) and the sign product S per layer k and row r, and a sign sgn(e, r) per edge e and row r.
 
 A channel LLR enters the APP companded. E(n) is 0, 1, 2, 3, 5, 7, 10 and 14 for n = 0 to 7, and E(8) = 14, so a table entry of -8 enters as -14. The offset of steps 2 and 6 never takes a nonzero magnitude below 1: off(m) = max(m - offset, min(m, 1)).
 
@@ -193,13 +193,15 @@ Layer pass t (t = 0, 1, 2 and so on) processes layer k = t mod 16 in iteration i
 
 1. a_p = APP(b_p), except on the first touch of column c_p in the frame (i = 0 and no earlier layer pass of this frame contains c_p), where a_p = E(abs(L(b_p))), negated when L(b_p) < 0. A masked bit (L = 0) enters as 0.
 2. R_old_p = 0 when i = 0. Otherwise, with m = min2(k, r) when p = idx(k, r) and m = min1(k, r) otherwise, mag = off(m), and R_old_p = -mag when sgn(e_p, r) = 1, else mag.
-3. Q_p = sat6(a_p - R_old_p), and |Q|_p = min(abs(Q_p), 15), except that |Q|_p = 0 when Q_p is erased. Q_p is erased when i > 0, its old message was not zero for certain, and its sign changed: z = min1(k, r) when p = idx(k, r) and z = min2(k, r) otherwise is not 0, and hd(Q_p) differs from S(k, r) ^ sgn(e_p, r), which is the hard decision of Q_p in the last iteration. Steps 2 and 3 read the record as it was before this pass.
-4. Starting from min1 = 15, min2 = 15 and idx = 0, for p = 0 to d-1 in order: when |Q|_p < min1, then min2 = min1, min1 = |Q|_p and idx = p. Otherwise, when |Q|_p < min2, then min2 = |Q|_p.
+3. Q_p = sat6(a_p - R_old_p), and |Q|_p = min(abs(Q_p), 7), except that |Q|_p = 0 when Q_p is erased. Q_p is erased when i > 0, its old message was not zero for certain, and its sign changed: z = min1(k, r) when p = idx(k, r) and z = min2(k, r) otherwise is not 0, and hd(Q_p) differs from S(k, r) ^ sgn(e_p, r), which is the hard decision of Q_p in the last iteration. Steps 2 and 3 read the record as it was before this pass.
+4. Starting from min1 = 7, min2 = 7 and idx = 0, for p = 0 to d-1 in order: when |Q|_p < min1, then min2 = min1, min1 = |Q|_p and idx = p. Otherwise, when |Q|_p < min2, then min2 = |Q|_p.
 5. S is the XOR over p of hd(Q_p), erased or not.
 6. For every p, with m = min2 when p = idx and min1 otherwise, mag = off(m) and sgnR = S ^ hd(Q_p): R_new_p = -mag when sgnR = 1, else mag. Then APP(b_p) = sat6(Q_p + R_new_p) and sgn(e_p, r) = sgnR.
 7. The record (min1, min2, idx, S) of (k, r) is stored.
 
 An erased Q_p enters the check node as zero, so the other edges of the row get a zero message, while its own edge gets the message of the others. Because S counts the sign of every Q, S ^ sgn(e_p, r) gives back the old hard decision of every edge, erased or not, and no flag per edge is kept.
+
+With magnitudes of at most 7, the four messages of a column add up to at most 28, below the APP limit of 31. A value clipped at 31 loses the part of the sum above 31, and what is left of the channel value in it is 31 less the column's messages, so it stays at least 3 and keeps the sign of the clipped value. With a limit of 15 the messages could add up to 56, and the channel's share of a clipped APP could fall to -25. When the messages of a converged frame then shrank, its bits turned one after another, and the frame could end on the complement of the word sent, which is a codeword because every row has even weight. The bound holds at every offset and for every loaded matrix whose columns have weight 4 or less.
 
 The layer pass has zero parity when, for every row r, the XOR over p of hd(a_p) is 0. It flips when any write of step 6 gives hd(APP(b_p)) different from hd(a_p).
 

@@ -96,8 +96,8 @@ module bs_dec_back
     for (int unsigned lane = 0; lane < Z; lane++) begin
       chosen[lane] = (be0_word.meta.position == active[lane].record.idx) ?
           active[lane].record.min2 : active[lane].record.min1;
-      if (chosen[lane] > offset) begin
-        magnitude[lane] = chosen[lane] - offset;
+      if (OFFSET_W'(chosen[lane]) > offset) begin
+        magnitude[lane] = mag_t'(OFFSET_W'(chosen[lane]) - offset);
       end else begin
         magnitude[lane] = mag_t'(chosen[lane] != '0);
       end

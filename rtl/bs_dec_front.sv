@@ -41,7 +41,7 @@ module bs_dec_front
   localparam int unsigned SUM_W = APP_W + 1;
 
   typedef logic signed [SUM_W-1:0] sum_t;
-  typedef logic signed [MAG_W:0] message_t;  // -15 to 15
+  typedef logic signed [MAG_W:0] message_t;  // -7 to 7
 
   typedef struct packed {
     edge_meta_t         meta;
@@ -211,8 +211,8 @@ module bs_dec_front
 
   always_comb begin
     for (int unsigned lane = 0; lane < Z; lane++) begin
-      if (chosen_q[lane] > offset) begin
-        magnitude[lane] = chosen_q[lane] - offset;
+      if (OFFSET_W'(chosen_q[lane]) > offset) begin
+        magnitude[lane] = mag_t'(OFFSET_W'(chosen_q[lane]) - offset);
       end else begin
         magnitude[lane] = mag_t'(chosen_q[lane] != '0);
       end

@@ -26,12 +26,12 @@ package bs_pkg;
   // NUMBER FORMATS
   localparam int unsigned LLR_W = 4;
   localparam int unsigned APP_W = 6;
-  localparam int unsigned MAG_W = 4;
+  localparam int unsigned MAG_W = 3;
   localparam int unsigned OFFSET_W = 4;
   localparam int unsigned ITER_W = 6;
   localparam int signed LLR_MAX = 7;
   localparam int signed APP_MAX = 31;
-  localparam int unsigned MAG_MAX = 15;
+  localparam int unsigned MAG_MAX = 7;  // four saturated messages stay below APP_MAX
 
   typedef logic signed [LLR_W-1:0] llr_t;
   typedef logic signed [APP_W-1:0] app_t;

@@ -8,7 +8,6 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), ".."
 import ldpc_code as lc  # noqa: E402
 
 APP_MAX = 31
-MAG_MAX = 15
 WINDOW = lc.NUM_LAYERS
 
 
@@ -24,6 +23,7 @@ class Arithmetic:
     entry: tuple = tuple(range(8))  # APP magnitude of each channel LLR magnitude
     floor: int = 0  # the offset never takes a nonzero magnitude below this
     erase: bool = False  # self-correction with the sign product kept in the record
+    magnitude_max: int = 15  # check-node magnitude saturation
 
     def channel_to_app(self, channel):
         entry = np.asarray(self.entry, dtype=np.int16)
@@ -42,8 +42,11 @@ SHIFT_FLOOR = Arithmetic("shift, floor 1", entry=SHIFT.entry, floor=1)
 COMPANDED = Arithmetic("companded", entry=(0, 1, 2, 3, 5, 7, 10, 14))
 COMPANDED_FLOOR = Arithmetic("companded, floor 1", entry=COMPANDED.entry, floor=1)
 SELF_CORRECTED = Arithmetic("companded, floor 1, self-corrected", entry=COMPANDED.entry, floor=1, erase=True)
-SPEC = SELF_CORRECTED
-VARIANTS = {a.name: a for a in (PLAIN, FLOOR, SHIFT, SHIFT_FLOOR, COMPANDED, COMPANDED_FLOOR, SELF_CORRECTED)}
+MAGNITUDE_7 = Arithmetic("companded, floor 1, self-corrected, magnitude 7", entry=COMPANDED.entry, floor=1,
+                         erase=True, magnitude_max=7)
+SPEC = MAGNITUDE_7
+VARIANTS = {a.name: a for a in (PLAIN, FLOOR, SHIFT, SHIFT_FLOOR, COMPANDED, COMPANDED_FLOOR, SELF_CORRECTED,
+                                MAGNITUDE_7)}
 
 
 class LayeredMinSum:
@@ -97,7 +100,7 @@ class LayeredMinSum:
 
             # Check node
             q = sat6(a - r_old)
-            q_magnitude = np.minimum(np.abs(q), MAG_MAX)
+            q_magnitude = np.minimum(np.abs(q), arithmetic.magnitude_max)
             q_sign = q < 0
             if arithmetic.erase and iteration > 0:
                 # a Q whose sign changed since the last iteration enters as zero, when the old
@@ -108,7 +111,7 @@ class LayeredMinSum:
                 q_magnitude = np.where(nonzero & (q_sign != old_hd), 0, q_magnitude)
             new_index = np.argmin(q_magnitude, axis=1)
             new_min1 = np.take_along_axis(q_magnitude, new_index[:, None, :], axis=1)[:, 0]
-            others = np.where(positions == new_index[:, None, :], MAG_MAX, q_magnitude)
+            others = np.where(positions == new_index[:, None, :], arithmetic.magnitude_max, q_magnitude)
             new_min2 = others.min(axis=1)
             total_sign = np.bitwise_xor.reduce(q_sign, axis=1)
 
@@ -200,9 +203,9 @@ def decode_scalar(code, channel, offset, limit=20, early_termination=True, arith
                     old_hd = product ^ signs[first_edge + p, r]
                     nonzero = low > 0 if p == position else second > 0
                     erased[p] = nonzero and (q[p] < 0) != old_hd
-            low, second, position = MAG_MAX, MAG_MAX, 0
+            low, second, position = arithmetic.magnitude_max, arithmetic.magnitude_max, 0
             for p, value in enumerate(q):
-                magnitude = 0 if erased[p] else min(abs(value), MAG_MAX)
+                magnitude = 0 if erased[p] else min(abs(value), arithmetic.magnitude_max)
                 if magnitude < low:
                     second, low, position = low, magnitude, p
                 elif magnitude < second:
@@ -245,6 +248,7 @@ def self_test(frames=3, seed=11):
     cases = [(3.3, 1, 20, True, SPEC), (3.55, 1, 3, True, SPEC), (3.3, 2, 2, False, SPEC), (3.0, 1, 5, False, SPEC),
              (3.0, 0, 20, True, SPEC), (3.3, 1, 20, True, SHIFT), (3.55, 3, 4, True, COMPANDED),
              (3.5, 1, 6, True, COMPANDED_FLOOR), (3.0, 2, 3, False, Arithmetic("floor 2", floor=2)),
+             (3.3, 1, 5, True, SELF_CORRECTED),
              (3.55, 1, 5, True, PLAIN), (3.6, 0, 4, True, SPEC)]
     for wear, offset, limit, early, arithmetic in cases:
         planes = ch.transmit(ch.TLC, 1, words, wear, rng)

@@ -48,6 +48,7 @@ VARIANTS = (
     ("companded, floor 1", (6, 4, 3, 1), 1),
     ("companded, floor 1", (6, 5, 3, 1), 1),
     ("companded, floor 1, self-corrected", (6, 4, 3, 1), 1),
+    ("companded, floor 1, self-corrected, magnitude 7", (6, 4, 3, 1), 1),
 )
 
 BUILD_FER = os.path.join(lc.REPO_ROOT, "build", "fer")

@@ -6,6 +6,7 @@ package bs_dec_model_pkg;
 
   // APP magnitude of a channel LLR magnitude on the first touch
   localparam int unsigned CHANNEL_APP[8] = '{0, 1, 2, 3, 5, 7, 10, 14};
+  localparam int unsigned CHECK_MAGNITUDE_MAX = 7;  // saturation of |Q| at the check node
 
   // Bit-exact model of the layered offset min-sum decoder and its LLR mapper.
   //
@@ -310,8 +311,8 @@ package bs_dec_model_pkg;
 
       for (int r = 0; r < Z; r++) begin
         // check-node inputs
-        min1   = MAG_MAX;
-        min2   = MAG_MAX;
+        min1   = CHECK_MAGNITUDE_MAX;
+        min2   = CHECK_MAGNITUDE_MAX;
         idx    = 0;
         parity = 1'b0;
         sign_q = 1'b0;
@@ -330,7 +331,7 @@ package bs_dec_model_pkg;
           end
           q[p] = sat6(a[p] - r_old);
           magnitude = (q[p] < 0) ? -q[p] : q[p];
-          if (magnitude > MAG_MAX) magnitude = MAG_MAX;
+          if (magnitude > CHECK_MAGNITUDE_MAX) magnitude = CHECK_MAGNITUDE_MAX;
 
           // self-correction: a message whose sign changed since the last iteration enters as 0
           if (iteration != 0) begin
