@@ -21,7 +21,7 @@ Testbenches
    * - ``tb_learner``
      - ``bs_stuck_learner`` alone, with a cache model that answers every outcome with random delays and write errors, and a slot buffer model with the two-cycle read latency. A reference model (``dv/tb_learner/tb_learner_model_pkg.sv``) predicts every committed entry beat for beat, or the abandon, and the testbench checks the learned flag and the statistic pulses of every job.
    * - ``tb_top``
-     - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
+     - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response. The testbench keeps the decoder's X writes per slot and checks the syndrome of the word at every successful decode under the loaded matrix, and every job that completes OK must have had that check.
 
 Decoder tests
 -------------
@@ -56,6 +56,8 @@ Decoder tests
      - the decoder's statistic pulses against the model
    * - ``dec_throughput``
      - cycles a codeword at 10 iterations with early termination off, back to back, against 6,547
+   * - ``dec_miscorrection``
+     - three frames of the FER study (``dv/tests/cases/miscorrection_frames.hex``, written by ``dv/fer/study.py --cases``) that check-node magnitudes of 15 ended with success on the complement of the word sent, each of which must decode to the word sent
 
 Learner tests
 -------------

@@ -939,6 +939,49 @@ module tb_decoder;
     if (frames == 0) fail("no FER frames read");
   endtask
 
+  // Frames of the FER study that once ended with success on the complement of the word sent, a
+  // codeword because every row has even weight. Each must now decode to the word sent.
+  task automatic test_miscorrection();
+    string       path = "dv/tests/cases/miscorrection_frames.hex";
+    int          handle;
+    llr_tables_t tables;
+    tb_frame     frame;
+    int unsigned frames;
+    bit          complete;
+
+    if (!read_tables("dv/tests/cases/llr_tables.hex", tables)) begin
+      fail("cannot read the LLR tables");
+      return;
+    end
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      fail({"cannot open ", path});
+      return;
+    end
+
+    configure(1, 1'b1, tables);
+    frames = 0;
+    forever begin
+      frame = new_frame("miscorrection", READ_SOFT3, PAGE_MIDDLE, 1'b0, 20);
+      if (!read_plane(handle, frame.h)) break;
+      complete = read_plane(handle, frame.s1);
+      complete = complete && read_plane(handle, frame.s2);
+      complete = complete && read_plane(handle, frame.codeword);
+      if (!complete) begin
+        fail($sformatf("%s ends inside frame %0d", path, frames));
+        break;
+      end
+      for (int c = 0; c < NUM_COLS; c++) frame.m[c] = '0;
+      frame.want_success  = 1'b1;
+      frame.want_codeword = 1'b1;
+      submit(frame);
+      frames++;
+    end
+    $fclose(handle);
+    wait_idle();
+    if (frames != 3) fail($sformatf("%s holds %0d frames, 3 expected", path, frames));
+  endtask
+
   `include "tests_mutants.svh"
 
   // MAIN
@@ -1047,6 +1090,7 @@ module tb_decoder;
       "throughput": test_throughput();
       "statistics": test_statistics();
       "fer":        test_fer();
+      "miscorrection": test_miscorrection();
       default: begin
         run_mutant_test(test_name, handled);
         if (!handled) fail({"unknown test ", test_name});
