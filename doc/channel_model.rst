@@ -548,7 +548,52 @@ We then took the record variant to fixed point, with the companding and the floo
      -
      -
 
-The first row is from the second study. The seed 7002 figure of the second row is that of ``make fer``, where the RTL gives the same 71 frames, and the ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The factor of 7/8 gains 5 frames on the study frames. It would cost one subtraction in each of the two message paths, and it is left for a later change together with a run on the RTL frames. The 5-bit magnitude and other tables were not measured.
+The first row is from the second study. The seed 7002 figure of the second row was that of ``make fer`` before the magnitude limit of the next section, where the RTL gave the same 71 frames, and the ratio is against the 63 reference failures of seed 7002. Self-correction halves the failures in fixed point as it does in floating point, and the adopted arithmetic meets the target on both frame sets. Its cost in the decoder is the sign product in the record (one bit per row, 15 instead of 14 bits), two bits a lane from the record to the Q stage and one gate before the check node. The factor of 7/8 gains 5 frames on the study frames. It would cost one subtraction in each of the two message paths, and it is left for a later change together with a run on the RTL frames. The 5-bit magnitude and other tables were not measured.
+
+Check-node magnitude limit
+--------------------------
+
+The arithmetic above ended 6 of the 1,000 frames of each seed with success on a word other than the one sent (frames 48, 86, 106, 552, 553 and 604 of seed 7002, and 143, 201, 212, 653, 804 and 977 of seed 7001). Every one of these words has a zero syndrome and differs from the word sent in all 36,864 bits. It is the complement, which is a codeword because every row has even weight. No low-weight codeword lies behind these frames, so the matrix was left as it is. The floating-point layered rules never clip the APP, flooding BP adds the channel value afresh in every iteration, and none of them ends a frame on a wrong word.
+
+A trace of frame 48 of seed 7002 in the NumPy model shows the path. The hard decisions match the word sent from pass 191 on, and after pass 192 35,447 APP values sit at the limit of 31. Over the next 16 passes, with the word still right, the count of clipped values falls to about 4,000. From pass 206 the decisions turn, a few at first and then up to 6,700 in one pass, the complement is reached in pass 236, and 16 clean passes later the frame ends with success in iteration 16.
+
+The cause is the clipping of the APP. A layered decoder holds the channel value only implicitly, as the APP less the messages of the bit's four checks. Once an APP is clipped at 31, what is left of its channel value is 31 less those messages. With magnitudes of up to 15 and an offset of 1, four messages reached 56, so the channel's share of a clipped APP could fall to -25, against the bit. When a weak edge lowered the minimum of a row, the other 35 edges of the row took smaller messages, and their clipped APP values had no reserve to keep. The shrinking spread from row to row, and the bits then followed their negative channel shares to the complement.
+
+The specification now saturates the magnitude of Q at 7. Four messages then add up to at most 28, and a clipped value keeps at least 3 of channel value with its own sign at every offset. The record shrinks from 15 to 13 bits a row. The limit was measured on the study frames and on the RTL frames with ``dv/fer/minsum_fixed.py``:
+
+.. list-table:: Fixed-point failures of 1,000 at w = 3.46
+   :header-rows: 1
+
+   * - Arithmetic
+     - Seed 7001
+     - Seed 7002
+     - Successes on another word, both seeds
+   * - magnitudes saturated to 15 (the arithmetic before)
+     - 59
+     - 71
+     - 12
+   * - to 10
+     -
+     - 61
+     - 0
+   * - to 9
+     -
+     - 61
+     - 0
+   * - to 8
+     - 52
+     - 64
+     - 0
+   * - to 7 (adopted)
+     - 54
+     - 59
+     - 0
+   * - to 15, with a 7-bit APP (limit 63)
+     - 52
+     - 61
+     - 0
+
+The rows for 8, 9 and 10 and the 7-bit APP are screening runs of a copy of the model that is not kept in the project, and the rows for 9 and 10 cover seed 7002 and its 6 miscorrections only. Limits of 9 and 10 still let four messages exceed 31, and 8 bounds them only at offsets of 1 and more. A 7-bit APP removes the cause too, but it widens the APP RAM and every APP path, while the limit of 7 narrows the record. The adopted limit fails 59 frames of seed 7002 against 63 for the reference, 0.94 times, and ``study.py --variants`` holds it as the last variant. The three frames 552 and 604 of seed 7002 and 804 of seed 7001 are kept as the decoder test ``dec_miscorrection``.
 
 Frames for the RTL run
 ----------------------
@@ -571,11 +616,11 @@ Frames for the RTL run
    * - ``frames_fixed.txt``
      - per frame the frame number, fixed-point success, iterations, and 1 when the decoded word is the codeword
 
-On these frames the reference fails 63 and the fixed-point model 71.
+On these frames the reference fails 63 and the fixed-point model 59.
 
-The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok`` per frame. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count or a file is missing or short. With ``--exact`` it also fails on any frame whose line differs from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
+The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok unsatisfied`` per frame, where unsatisfied is the number of check rows that X fails under the loaded matrix. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count, when a success leaves unsatisfied checks, or when a file is missing or short. With ``--exact`` it also fails on any frame whose first four fields differ from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
 
-``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. On the current RTL it reports 71 failures against 63 for the reference, a ratio of 1.13, so the target of 1.5 is met. Every frame of the RTL run matches the fixed-point model. Of the 71 failures, 65 end without success and 6 end with success on a word other than the one sent.
+``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. With check-node magnitudes of 15 it reported 71 failures against 63 for the reference, a ratio of 1.13, and every frame matched the fixed-point model. Of the 71 failures, 65 ended without success and 6 with success on the complement of the word sent. With the limit of 7 the fixed-point model fails 59 of these frames (``study.py --frames``), 0.94 times the reference, and ends none on another word. The RTL run of ``make fer`` with the limit of 7 has not been completed, so its figure is not given here.
 
 Mask-assisted operating point
 -----------------------------
@@ -613,7 +658,7 @@ An earlier choice of w = 3.38 and the figures measured there (39 mask-assisted a
    * - 3.45
      - 38
 
-The lowest point with at least 20 failures is w = 3.45, and it is the new operating point. A finer grid was not needed because a point of the old grid qualifies. Without the stuck cells its raw bit error rate is 2.05 %, from the floating-point sweep above. Note that the few failures below w = 3.38 do not fall with the wear. Each of them ends before the iteration limit, on a zero syndrome whose word fails the CRC-32, which is the miscorrection described in the known issues rather than the waterfall.
+The lowest point with at least 20 failures is w = 3.45, and it is the new operating point. A finer grid was not needed because a point of the old grid qualifies. Without the stuck cells its raw bit error rate is 2.05 %, from the floating-point sweep above. Note that the few failures below w = 3.38 do not fall with the wear. Each of them ends before the iteration limit, on a zero syndrome whose word fails the CRC-32, which is the miscorrection of the section on the check-node magnitude limit rather than the waterfall.
 
 ``make mask-fer`` runs frames 0 to 999 at w = 3.45 in both ways, split into two simulator runs of 500 frames each, and fails when the mask-assisted run fails on more than half as many frames as the unmasked run.
 
@@ -628,3 +673,5 @@ The lowest point with at least 20 failures is w = 3.45, and it is the new operat
      - 71
 
 The mask-assisted run fails on 0.19 times as many frames as the unmasked run, against the allowed 0.5, so the target is met. The mask rescues 306 of the unmasked failures. Six frames that decode unmasked fail with the mask, and each of them ends on a zero syndrome before the iteration limit, as the miscorrections above do. Frames 0 to 99 of the unmasked run fail exactly as at w = 3.45 in the sweep. The two runs take about 10 minutes on three cores.
+
+The sweep and both ``make mask-fer`` runs above were measured with check-node magnitudes of 15. They have not been repeated with the limit of 7, so the operating point and the mask-assisted figures still stand on the earlier arithmetic.

@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -55,7 +55,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR9
      - The check-node magnitude equals the APP range. A saturated APP of 31 with an old message of 30 leaves Q = 1, and error-free frames collapse to sign flips.
      - high
-     - The magnitude of Q is saturated to 15 before the minimum, so check-node magnitudes are 4 bits.
+     - The magnitude of Q is saturated before the minimum, to 15 at first and to 7 since AR3, so check-node magnitudes are 3 bits.
      - decoder test ``dec_full_limit``
    * - DR10
      - Offset min-sum at these widths failed 7.5 times as many frames as floating-point BP at one operating point, and the FER target had no reference or operating point.
@@ -147,3 +147,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The specification and the known issues say that the matrix stalls only at a frame switch after an early end. The throughput budget still holds.
      - ``dec_throughput`` (no stall at the limit), ``flow_hazard_top``
+   * - AR3
+     - The decoder ended 6 of 1,000 frames of each FER seed with success on the complement of the word sent, a codeword because every row has even weight. Check-node magnitudes of up to 15 let the four messages of a column reach 56 against an APP limit of 31, so a clipped APP could hold a channel share of -25, and a converged frame whose messages shrank drifted to the complement.
+     - high
+     - The magnitude of Q is saturated to 7, so four messages add up to at most 28 and a clipped APP keeps at least 3 of channel value with its own sign. The top-level testbench and the FER runs check the syndrome of every successful decode.
+     - decoder test ``dec_miscorrection``, ``make fer`` and ``make mask-fer`` (no success on another word)
