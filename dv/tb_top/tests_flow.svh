@@ -3,7 +3,7 @@
 localparam int unsigned RBER_CLEAN = 0;
 localparam int unsigned RBER_HARD = 2000;  // hard reads decode
 localparam int unsigned RBER_SOFT2 = 12000;  // hard fails, 2-bit soft decodes
-localparam int unsigned RBER_SOFT3 = 21000;  // 2-bit fails, 3-bit soft decodes
+localparam int unsigned RBER_SOFT3 = 24000;  // 2-bit fails, 3-bit soft decodes
 localparam int unsigned RBER_LOST = 40000;  // every step fails
 
 localparam int unsigned FLOW_TIMEOUT = 12_000;  // SENSE_TIMEOUT of the timeout tests
