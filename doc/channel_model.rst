@@ -620,7 +620,7 @@ On these frames the reference fails 63 and the fixed-point model 59.
 
 The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok unsatisfied`` per frame, where unsatisfied is the number of check rows that X fails under the loaded matrix. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count, when a success leaves unsatisfied checks, or when a file is missing or short. With ``--exact`` it also fails on any frame whose first four fields differ from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
 
-``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. With check-node magnitudes of 15 it reported 71 failures against 63 for the reference, a ratio of 1.13, and every frame matched the fixed-point model. Of the 71 failures, 65 ended without success and 6 with success on the complement of the word sent. With the limit of 7 the fixed-point model fails 59 of these frames (``study.py --frames``), 0.94 times the reference, and ends none on another word. The RTL run of ``make fer`` with the limit of 7 has not been completed, so its figure is not given here.
+``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. With check-node magnitudes of 15 it reported 71 failures against 63 for the reference, a ratio of 1.13, and every frame matched the fixed-point model. Of the 71 failures, 65 ended without success and 6 with success on the complement of the word sent. With the limit of 7 the fixed-point model fails 59 of these frames (``study.py --frames``), 0.94 times the reference, and ends none on another word. The RTL run of ``make fer`` with the limit of 7 was stopped after 89 of the 1,000 frames for lack of time, so its figure is not given here. Those 89 frames matched the fixed-point model line for line, with 5 failures, and no success was on another word or left unsatisfied checks.
 
 Mask-assisted operating point
 -----------------------------
