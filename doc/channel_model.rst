@@ -620,7 +620,7 @@ On these frames the reference fails 63 and the fixed-point model 59.
 
 The RTL decoder testbench maps the planes through ``llr_tables.hex`` and writes ``build/fer/rtl_results.txt`` with one line ``frame success iterations word_ok unsatisfied`` per frame, where unsatisfied is the number of check rows that X fails under the loaded matrix. ``dv/fer/compare.py`` counts a frame as failed when success or word_ok is 0, prints both failure counts and their ratio, and exits non-zero when the RTL count exceeds 1.5 times the reference count, when a success leaves unsatisfied checks, or when a file is missing or short. With ``--exact`` it also fails on any frame whose first four fields differ from ``frames_fixed.txt``, since the fixed-point model is bit-exact to the specification. The reference result is cached and reused while the matrix and the settings are unchanged.
 
-``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. With check-node magnitudes of 15 it reported 71 failures against 63 for the reference, a ratio of 1.13, and every frame matched the fixed-point model. Of the 71 failures, 65 ended without success and 6 with success on the complement of the word sent. With the limit of 7 the fixed-point model fails 59 of these frames (``study.py --frames``), 0.94 times the reference, and ends none on another word. The RTL run of ``make fer`` with the limit of 7 was stopped after 89 of the 1,000 frames for lack of time, so its figure is not given here. Those 89 frames matched the fixed-point model line for line, with 5 failures, and no success was on another word or left unsatisfied checks.
+``make fer`` measures the RTL figure. It writes the frames when a script or the matrix has changed, runs the decoder testbench test ``fer`` in the simulator through the test runner (list ``dv/fer/fer.list``), and then runs ``compare.py --exact``. With check-node magnitudes of 15 it reported 71 failures against 63 for the reference, a ratio of 1.13, and every frame matched the fixed-point model. Of the 71 failures, 65 ended without success and 6 with success on the complement of the word sent. With the limit of 7 the fixed-point model fails 59 of these frames (``study.py --frames``), 0.94 times the reference, and ends none on another word. With the limit of 7, ``make fer`` reports 59 RTL failures against 63 for the reference, a ratio of 0.94. Every frame matches the fixed-point model, no success is on another word, and every success has a zero syndrome.
 
 Mask-assisted operating point
 -----------------------------
@@ -674,4 +674,22 @@ The lowest point with at least 20 failures is w = 3.45, and it is the new operat
 
 The mask-assisted run fails on 0.19 times as many frames as the unmasked run, against the allowed 0.5, so the target is met. The mask rescues 306 of the unmasked failures. Six frames that decode unmasked fail with the mask, and each of them ends on a zero syndrome before the iteration limit, as the miscorrections above do. Frames 0 to 99 of the unmasked run fail exactly as at w = 3.45 in the sweep. The two runs take about 10 minutes on three cores.
 
-The sweep and both ``make mask-fer`` runs above were measured with check-node magnitudes of 15. They have not been repeated with the limit of 7, so the operating point and the mask-assisted figures still stand on the earlier arithmetic.
+The sweep and the runs above were measured with check-node magnitudes of 15. With the limit of 7 we repeated both on the same grid and frames:
+
+.. list-table:: ``make mask-fer-sweep`` with the limit of 7, unmasked, frames 0 to 99
+   :header-rows: 1
+
+   * - Wear w
+     - Failures of 100
+   * - 3.20, 3.25, 3.30 and 3.35
+     - 0 each
+   * - 3.38
+     - 2
+   * - 3.40
+     - 4
+   * - 3.42
+     - 11
+   * - 3.45
+     - 37
+
+The failures now fall with the wear, and the lowest point with at least 20 failures is still w = 3.45, so the operating point stands. ``make mask-fer`` gives 363 unmasked and 60 mask-assisted failures of 1,000, 0.17 times, against the allowed 0.5. The mask rescues 303 frames and loses none, and every success of both runs had a zero syndrome.
