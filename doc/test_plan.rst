@@ -23,7 +23,7 @@ Testbenches
    * - ``tb_gate_reset``
      - the synthesized netlist of ``bs_ldpc_top`` at Z = 16 from unknown state, with every input idle: each valid, ready, irq, pready and pslverr output must be 0 or 1 from the last reset cycle on, for 256 cycles (``make gate-sim``)
    * - ``tb_top``
-     - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave that can also hold the last beat of a chosen entry's read or every write response until the test releases it. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response.
+     - ``bs_ldpc_top`` through its flat ports, with an APB master, a flash channel controller model (Gaussian threshold-voltage model with stuck cells, faults on request), an output sink with random backpressure and an AXI4 slave that can also hold the last beat of a chosen entry's read or every write response until the test releases it. The block reference model (``dv/model/bs_ref_model_pkg.sv``) predicts every job's completion and output packet, and the register model (``dv/model/bs_ref_regs_pkg.sv``) every APB response. The testbench keeps the decoder's X writes per slot and checks the syndrome of the word at every successful decode under the loaded matrix, and every job that completes OK must have had that check.
 
 ``make gate-sim`` also runs the ``smoke`` test of ``tb_top`` on the synthesized netlist at Z = 16.
 The netlist has no inner links, so under ``BS_GATE_LEVEL`` the order monitor sees them idle and
@@ -63,6 +63,8 @@ Decoder tests
      - the decoder's statistic pulses against the model
    * - ``dec_throughput``
      - cycles a codeword at 10 iterations with early termination off, back to back, against 6,547
+   * - ``dec_miscorrection``
+     - three frames of the FER study (``dv/tests/cases/miscorrection_frames.hex``, written by ``dv/fer/study.py --cases``) that check-node magnitudes of 15 ended with success on the complement of the word sent, each of which must decode to the word sent
 
 Learner tests
 -------------
