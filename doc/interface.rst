@@ -496,7 +496,7 @@ Each job produces exactly one completion entry, pushed after its output packet h
 Sense requests
 --------------
 
-The block asks the flash channel controller for a read of one codeword with a request on a valid/ready channel. The request holds its fields stable while ``sense_req_valid`` is high and ``sense_req_ready`` low. The controller answers every request with exactly one packet on the sense data stream, in any order relative to other requests. Packets are not interleaved: once a packet has started, its beats continue until its ``TLAST``.
+The block asks the flash channel controller for a read of one codeword with a request on a valid/ready channel. The request holds its fields stable while ``sense_req_valid`` is high and ``sense_req_ready`` low. ``sense_req_valid`` is low in the cycle after every accepted request, so the block offers at most one request every two cycles. The controller answers every request with exactly one packet on the sense data stream, in any order relative to other requests. Packets are not interleaved: once a packet has started, its beats continue until its ``TLAST``.
 
 A packet carries the planes of the read mode, H first, then S1, then S2, 288 beats a plane (288, 576 or 864 beats). Beat b of a plane holds block column b/2, lanes 0 to 127 for even b and 128 to 255 for odd b, with lane 128 (b mod 2) + i in ``s_sense_tdata[i]``. H is the hard bit of each cell, and S1 and S2 are the soft bits whose meaning the channel model gives. ``s_sense_tid`` must be constant within a packet and equal the request's ``sense_req_tid``. The outcome of a packet that does not match its request is given in the specification (truncation, overrun, timeout and identifier checks).
 

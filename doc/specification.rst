@@ -94,7 +94,7 @@ Slots
 ~~~~~
 
 1. The job at the head of the queue is taken when a slot is free and the reset flush has ended. It gets the lowest-numbered free slot. A job taken never waits for another job.
-2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The number wraps from 63 to 0. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted. Defect lookups and prefetches are given under Mask step.
+2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The number wraps from 63 to 0. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted, and the slot starts reading in the next cycle. The request register is loaded only while it is empty, and it stays empty in the cycle after an acceptance, so a new request is offered two cycles after the last one was accepted at the earliest. Defect lookups and prefetches are given under Mask step.
 3. The receiver fills the slot's planes. On the first read of a job it also counts the zero bits of H. A first read that ends without error and counts at most ``ERASED_THRESHOLD`` zero bits completes the job as erased, without a decode. Its completion reports the first step and 0 iterations.
 4. A read that ends with an error (truncated, overrun, timeout) completes the job with that status. The slot is freed after the status packet.
 5. When the read has ended, and for the mask step when the M plane is built, the slot is ready. Ready slots are dispatched to the decoder in the order they became ready.

@@ -130,6 +130,7 @@ module bs_job_scheduler (
   logic req_load;
   logic [SLOT_W-1:0] req_load_slot;
   logic req_accept;
+  logic req_accept_q;  // accepted in the last cycle
 
   // DEFECT PORT
   logic defect_valid_q;
@@ -268,18 +269,21 @@ module bs_job_scheduler (
 
   // SENSE REQUEST
   // The request sits in its own register so that the port holds it stable until accepted. The
-  // receiver is armed in the cycle of acceptance, before any beat of the packet can arrive.
+  // receiver is armed in the cycle of acceptance, before any beat of the packet can arrive. The
+  // slot table takes the acceptance a cycle later to keep the late ready input off its
+  // transitions, so the register loads only while empty and req_slot_q still names the accepted
+  // slot in that cycle.
   assign req_accept = sense_req.req_valid && sense_req.req_ready;
-  assign req_load = (!req_valid_q || req_accept) && (slot_sense_wait != '0);
+  assign req_load = !req_valid_q && (slot_sense_wait != '0);
   assign req_load_slot = lowest(slot_sense_wait);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      req_valid_q <= 1'b0;
-    end else if (req_load) begin
-      req_valid_q <= 1'b1;
-    end else if (req_accept) begin
-      req_valid_q <= 1'b0;
+      req_valid_q  <= 1'b0;
+      req_accept_q <= 1'b0;
+    end else begin
+      req_valid_q  <= req_load || (req_valid_q && !req_accept);
+      req_accept_q <= req_accept;
     end
   end
 
@@ -503,7 +507,7 @@ module bs_job_scheduler (
         end
 
         SLOT_SENSE_HELD: begin
-          if (req_accept && (req_slot_q == SLOT_W'(slot))) begin
+          if (req_accept_q && (req_slot_q == SLOT_W'(slot))) begin
             slot_next[slot].state = SLOT_READING;
           end
         end

@@ -8,7 +8,7 @@ package bs_sched_pkg;
   typedef enum logic [3:0] {
     SLOT_FREE        = 4'd0,
     SLOT_SENSE_WAIT  = 4'd1,   // wants a sense request
-    SLOT_SENSE_HELD  = 4'd2,   // request on the port, not yet accepted
+    SLOT_SENSE_HELD  = 4'd2,   // request on the port, or accepted a cycle ago
     SLOT_READING     = 4'd3,
     SLOT_READY       = 4'd4,   // read done, waiting for the decoder
     SLOT_DECODING    = 4'd5,

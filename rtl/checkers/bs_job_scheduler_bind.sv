@@ -14,6 +14,7 @@ bind bs_job_scheduler bs_job_scheduler_checker #(
     .req_key         (sense_req.req_key),
     .req_page_type   (sense_req.req_page_type),
     .req_mode        (sense_req.req_mode),
+    .req_accepted    (req_accept_q),
     .flush_req       (sense_req.flush_req),
     .flush_ack       (sense_req.flush_ack),
     .job_valid       (job.job_valid),

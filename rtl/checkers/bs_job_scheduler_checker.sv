@@ -19,6 +19,7 @@ module bs_job_scheduler_checker
     input key_t       req_key,
     input page_type_e req_page_type,
     input read_mode_e req_mode,
+    input logic       req_accepted,  // the scheduler's record of the last cycle's acceptance
     input logic       flush_req,
     input logic       flush_ack,
 
@@ -91,6 +92,7 @@ module bs_job_scheduler_checker
   default disable iff (!rst_n || !out_of_reset_q);
 
   // SLOT VIEW
+  logic [NUM_SLOTS-1:0] in_held;
   logic [NUM_SLOTS-1:0] in_reading;
   logic [NUM_SLOTS-1:0] in_ready;
   logic [NUM_SLOTS-1:0] in_decoding;
@@ -102,6 +104,7 @@ module bs_job_scheduler_checker
 
   always_comb begin
     for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      in_held[index] = (slot[index].state == SLOT_SENSE_HELD);
       in_reading[index] = (slot[index].state == SLOT_READING);
       in_ready[index] = (slot[index].state == SLOT_READY);
       in_decoding[index] = (slot[index].state == SLOT_DECODING);
@@ -255,9 +258,42 @@ module bs_job_scheduler_checker
   assert property (drain_done_valid |-> draining_q[drain_done_slot])
   else $error("formatter done for slot %0d without a command", drain_done_slot);
 
+  // The receiver is armed in the cycle of acceptance and the table follows a cycle later.
+  logic [NUM_SLOTS-1:0] accepted_slot;
+
+  assign accepted_slot = req_accepted ? NUM_SLOTS'(1) << req_tid.slot : '0;
+
   armed_matches_table :
-  assert property (armed_q == in_reading)
+  assert property (armed_q == (in_reading | accepted_slot))
   else $error("armed slots %b, reading slots %b", armed_q, in_reading);
+
+  // SENSE REQUEST REGISTER
+  // Exactly one slot is held from the load of its request to the cycle after its acceptance, so
+  // a request is neither lost nor sent twice.
+  accept_recorded :
+  assert property (req_accepted == $past(req_valid && req_ready))
+  else $error("acceptance record disagrees with the sense handshake");
+
+  request_gap_after_accept :
+  assert property (req_accepted |-> !req_valid)
+  else $error("sense request offered in the cycle after an acceptance");
+
+  accepted_slot_held :
+  assert property (req_accepted |-> in_held[req_tid.slot] && armed_q[req_tid.slot])
+  else $error("accepted slot %0d is not held and armed", req_tid.slot);
+
+  accepted_slot_reads :
+  assert property (req_accepted |=> in_reading[$past(req_tid.slot)])
+  else $error("accepted slot %0d did not start reading", $past(req_tid.slot));
+
+  request_of_held_slot :
+  assert property (req_valid |-> in_held[req_tid.slot] && !armed_q[req_tid.slot] &&
+      req_tid.gen == slot[req_tid.slot].gen)
+  else $error("sense request for slot %0d, which is not held", req_tid.slot);
+
+  one_held_slot :
+  assert property ($countones(in_held) <= 1 && (in_held != '0) == (req_valid || req_accepted))
+  else $error("held slots %b with the request register %b", in_held, {req_valid, req_accepted});
 
   decoding_matches_table :
   assert property (decoding_q == in_decoding)
