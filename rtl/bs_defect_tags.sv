@@ -229,8 +229,6 @@ module bs_defect_tags
   line_state_e [NUM_LINES-1:0]              line_state_event;
   logic        [NUM_MSHRS-1:0]              mshr_valid_event;
   logic                                     hold_event;
-  logic        [NUM_LINES-1:0]              pinned;
-  logic        [NUM_LINES-1:0]              join_pinned;
   logic                                     committing;
 
   always_comb begin
@@ -245,29 +243,6 @@ module bs_defect_tags
     end
     hold_event = hold_q && !abandon_q && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
-
-    // A waiting lookup pins the line it will read, from the end of its fill until it is served. A
-    // stale one keeps its pin for the cycle it is dropped in, which keeps liveness off this path.
-    join_pinned = '0;
-    for (int client = 0; client < NUM_CLIENTS; client++) begin
-      if (join_q[client]) begin
-        // While the fill runs its line is pinned as filling, so only its last cycle needs a pin.
-        if (!join_ready_q[client] && !join_write_q[client]) begin
-          if (fill_done && !fill_done_bad && join_mshr_q[client] == fill_done_mshr) begin
-            join_pinned[fill_done_line] = 1'b1;
-          end
-        end else if (!join_bad_q[client]) begin
-          join_pinned[join_line_q[client]] = 1'b1;
-        end
-      end
-    end
-
-    for (int line = 0; line < NUM_LINES; line++) begin
-      pinned[line] = line_state_event[line] == LINE_FILLING || join_pinned[line] ||
-          (expander_pin && expander_pin_line == LINE_W'(line)) ||
-          (answer_pin && answer_pin_line == LINE_W'(line)) ||
-          (hold_event && hold_line_q == LINE_W'(line));
-    end
   end
 
   // COMPARE
@@ -297,12 +272,9 @@ module bs_defect_tags
     for (int way = 0; way < CACHE_WAYS; way++) begin
       logic [1:0] state_bits;
       state_bits = '0;
-      way_pinned[way] = 1'b0;
       for (int index = 0; index < CACHE_SETS; index++) begin
         state_bits = state_bits |
             ({2{stage_set_hot_q[index]}} & line_state_q[{SET_W'(index), WAY_W'(way)}]);
-        way_pinned[way] = way_pinned[way] |
-            (stage_set_hot_q[index] & pinned[{SET_W'(index), WAY_W'(way)}]);
       end
       way_state[way] = line_state_e'(state_bits);
       if (tag_write_q && stage_same_set && tag_write_line_q[WAY_W-1:0] == WAY_W'(way)) begin
@@ -331,6 +303,46 @@ module bs_defect_tags
     end
   end
 
+  // PINS
+  // Each pin is matched against the stage's set instead of being decoded to every line, and a
+  // filling way is taken from the patched state, so the pending tag write stays off the victim
+  // choice. A waiting lookup pins the line it will read from the end of its fill until it is
+  // served. A stale one keeps its pin for the cycle it is dropped in, which keeps liveness off
+  // this path. While a fill runs its line is pinned as filling, so only its last cycle needs an
+  // owner's pin.
+  logic fill_owned;  // a waiting lookup owns the fill that ends
+  logic [NUM_CLIENTS-1:0] join_holds_line;
+
+  function automatic logic on_way(logic [CACHE_SETS-1:0] set_hot, logic [LINE_W-1:0] line,
+                                  logic [WAY_W-1:0] way);
+    return set_hot[line[LINE_W-1:WAY_W]] && line[WAY_W-1:0] == way;
+  endfunction
+
+  always_comb begin
+    fill_owned = 1'b0;
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      if (join_q[client] && !join_ready_q[client] && !join_write_q[client] &&
+          join_mshr_q[client] == fill_done_mshr) begin
+        fill_owned = 1'b1;
+      end
+      join_holds_line[client] = join_q[client] && (join_ready_q[client] || join_write_q[client]) &&
+          !join_bad_q[client];
+    end
+
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      way_pinned[way] = way_state[way] == LINE_FILLING ||
+          (fill_done && !fill_done_bad && fill_owned &&
+           on_way(stage_set_hot_q, fill_done_line, WAY_W'(way))) ||
+          (expander_pin && on_way(stage_set_hot_q, expander_pin_line, WAY_W'(way))) ||
+          (answer_pin && on_way(stage_set_hot_q, answer_pin_line, WAY_W'(way))) ||
+          (hold_event && on_way(stage_set_hot_q, hold_line_q, WAY_W'(way)));
+      for (int client = 0; client < NUM_CLIENTS; client++) begin
+        way_pinned[way] = way_pinned[way] ||
+            (join_holds_line[client] && on_way(stage_set_hot_q, join_line_q[client], WAY_W'(way)));
+      end
+    end
+  end
+
   always_comb begin
     line_hit = 1'b0;
     hit_way  = '0;
@@ -350,7 +362,9 @@ module bs_defect_tags
         fill_mshr = MSHR_W'(mshr);
       end
     end
-    if (refill && hold_addr == stage_addr_q) begin
+    // The held line's address has not changed for many cycles when a refill comes, so the
+    // registered compare serves.
+    if (refill && stage_hold_addr) begin
       fill_hit  = 1'b1;
       fill_mshr = free_mshr;
     end

@@ -84,12 +84,20 @@ module bs_defect_cache_checker
     input logic [           NUM_LINES-1:0][LINE_TAG_W-1:0] line_tag,
     input logic [           NUM_MSHRS-1:0]          mshr_valid,
     input entry_addr_t [    NUM_MSHRS-1:0]          mshr_addr,
-    input logic [           NUM_LINES-1:0]          pinned,
+    input logic                                     fill_done,
+    input logic                                     fill_done_bad,
+    input logic [              MSHR_W-1:0]          fill_done_mshr,
+    input logic [              LINE_W-1:0]          fill_done_line,
+    input logic                                     expander_pin,
+    input logic [              LINE_W-1:0]          expander_pin_line,
+    input logic                                     answer_pin,
+    input logic [              LINE_W-1:0]          answer_pin_line,
     input logic                                     alloc_valid,
     input logic [              LINE_W-1:0]          alloc_line,
     input logic                                     alloc_refill,     // re-read of the held line
     input logic                                     hold,
     input logic [              LINE_W-1:0]          hold_line,
+    input entry_addr_t                              hold_addr,
     // lookups waiting for a fill or a write-back
     input logic [         NUM_CLIENTS-1:0]          join_valid,
     input logic [         NUM_CLIENTS-1:0]          join_write,
@@ -397,9 +405,14 @@ module bs_defect_cache_checker
     end
   end
 
+  // A replaced line is not filling, unless its fill ends in this cycle, and no reader holds it.
+  // The learner's line and the lines of waiting owners are checked below.
   pinned_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !alloc_refill |-> !pinned[alloc_line])
+      alloc_valid && !alloc_refill |->
+      (!line_filling[alloc_line] || (fill_done && fill_done_line == alloc_line)) &&
+      !(expander_pin && expander_pin_line == alloc_line) &&
+      !(answer_pin && answer_pin_line == alloc_line))
   else $error("pinned line %0d replaced", alloc_line);
 
   held_kept :
@@ -413,6 +426,11 @@ module bs_defect_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_refill |-> alloc_valid && commit_done && commit_error && alloc_line == hold_line)
   else $error("re-read of line %0d outside a failed write-back", alloc_line);
+
+  // The tag stage matches a re-read against the held address as it stood a cycle earlier.
+  refill_address_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_refill |-> $stable(hold_addr))
+  else $error("held address changed in the cycle before its re-read");
 
   error_response_room :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -429,6 +447,13 @@ module bs_defect_cache_checker
         alloc_valid && !alloc_refill && join_valid[client] && !join_bad[client] &&
         (join_ready[client] || join_write[client]) |-> alloc_line != join_line[client])
     else $error("line %0d replaced before its owner %0d was served", alloc_line, client);
+
+    fill_owner_line_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_valid && !alloc_refill && join_valid[client] && !join_ready[client] &&
+        !join_write[client] && fill_done && !fill_done_bad && join_mshr[client] == fill_done_mshr
+        |-> alloc_line != fill_done_line)
+    else $error("line %0d replaced as the fill of its owner %0d ended", alloc_line, client);
 
     failed_owner_reread :
     assert property (@(posedge clk) disable iff (!rst_n)
