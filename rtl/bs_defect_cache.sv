@@ -82,15 +82,15 @@ module bs_defect_cache
 
   // The masked hash is registered with the key, so only the base add is left for the next stage.
   // With a zero base the address function gives the index alone.
-  key_t        taken_key;
-  entry_addr_t address_index_q;
+  key_t              taken_key;
+  logic [HASH_W-1:0] address_index_q;
 
   assign taken_key = take_learn ? learn.lookup_key : lookup.lookup_key;
 
   always_ff @(posedge clk) begin
     if (take_learn || take_sched) begin
       address_key_q   <= taken_key;
-      address_index_q <= entry_addr('0, cfg.defect_size_log2, taken_key);
+      address_index_q <= HASH_W'(entry_addr('0, cfg.defect_size_log2, taken_key));
     end
     if (take_learn) begin
       address_source_q <= SOURCE_LEARN;
@@ -101,14 +101,35 @@ module bs_defect_cache
     end
   end
 
-  // The base is a locked register, so a local copy a cycle late is safe and keeps the add short.
-  entry_addr_t table_base_q;
+  // The base is a locked register, so local copies a cycle late are safe and keep the add short.
+  // The sum feeds the tag stage's compares in the same cycle, so the upper half of the index is
+  // added both with and without the carry of the lower half, and the base above the index is
+  // kept both with and without a carry.
+  localparam int unsigned LOW_W = HASH_W / 2;
+  localparam int unsigned HIGH_W = HASH_W - LOW_W;
+  localparam int unsigned ADDR_W = $bits(entry_addr_t);
+  localparam int unsigned TOP_W = ADDR_W - HASH_W;
+
+  entry_addr_t              table_base_q;
+  logic        [ TOP_W-1:0] table_top_carry_q;
+  logic        [   LOW_W:0] low_sum;
+  logic        [  HIGH_W:0] high_sum;
+  logic        [  HIGH_W:0] high_sum_carry;
+  logic        [  HIGH_W:0] high_pick;
+  logic        [ TOP_W-1:0] top_pick;
 
   always_ff @(posedge clk) begin
     table_base_q <= entry_addr_t'(cfg.defect_base >> ENTRY_STRIDE_LOG2);
+    table_top_carry_q <= TOP_W'(cfg.defect_base >> (ENTRY_STRIDE_LOG2 + HASH_W)) + 1'b1;
   end
 
-  assign table_addr = table_base_q + address_index_q;
+  assign low_sum = {1'b0, table_base_q[LOW_W-1:0]} + {1'b0, address_index_q[LOW_W-1:0]};
+  assign high_sum = {1'b0, table_base_q[HASH_W-1:LOW_W]} + {1'b0, address_index_q[HASH_W-1:LOW_W]};
+  assign high_sum_carry = {1'b0, table_base_q[HASH_W-1:LOW_W]} +
+      {1'b0, address_index_q[HASH_W-1:LOW_W]} + 1'b1;
+  assign high_pick = low_sum[LOW_W] ? high_sum_carry : high_sum;
+  assign top_pick = high_pick[HIGH_W] ? table_top_carry_q : table_base_q[ADDR_W-1:HASH_W];
+  assign table_addr = {top_pick, high_pick[HIGH_W-1:0], low_sum[LOW_W-1:0]};
 
   // TAG STAGE
   logic                     alloc_valid;
