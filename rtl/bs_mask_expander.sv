@@ -179,8 +179,10 @@ module bs_mask_expander
     end
   end
 
+  // The fields follow the offered start in every idle cycle, which keeps the late start decision
+  // off their enables. They are read only after the unit has left idle.
   always_ff @(posedge clk) begin
-    if (state_q == ST_IDLE && start) begin
+    if (state_q == ST_IDLE) begin
       line_q <= start_line;
       key_q  <= start_key;
       tid_q  <= start_tid;
