@@ -239,7 +239,8 @@ module bs_defect_cache
 
   // WRITE PORT
   // Fill beats win, the commit offers its beat only when the fill leaves the port free. The write
-  // is registered, because its address fans out to every macro of the line RAM.
+  // is registered, because its address fans out to every macro of the line RAM. Address and data
+  // load in every cycle, which keeps the commit's late handshake off their enables.
   logic                  fill_write;
   logic [RAM_ADDR_W-1:0] fill_write_addr;
   logic [AXI_DATA_W-1:0] fill_write_data;
@@ -256,10 +257,8 @@ module bs_defect_cache
   end
 
   always_ff @(posedge clk) begin
-    if (fill_write || commit_write) begin
-      ram_write_addr <= fill_write ? fill_write_addr : commit_write_addr;
-      ram_write_data <= fill_write ? fill_write_data : commit_write_data;
-    end
+    ram_write_addr <= fill_write ? fill_write_addr : commit_write_addr;
+    ram_write_data <= fill_write ? fill_write_data : commit_write_data;
   end
 
   // READ PORT
