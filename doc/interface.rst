@@ -562,7 +562,7 @@ The entry format is in the specification, section Defect map. Every transaction 
 Reduced circulant size
 ----------------------
 
-Layout and formal builds set a smaller circulant size Z, a power of two from 8 to 128, with the macro ``BS_Z``. The ports keep their widths, and only the streams change:
+Layout and formal builds set a smaller circulant size Z, a power of two from 16 to 128, with the macro ``BS_Z``. The ports keep their widths, and only the streams change:
 
 - A sense packet keeps two beats a block column (288 a plane). The first beat of column c holds its lanes in ``s_sense_tdata[Z-1:0]``, and the rest of that beat and the whole second beat are ignored and take no part in the erased-page count.
 - The information block is Z x 16 bytes, the user bytes followed by their CRC-32, and data beat b still holds its bytes 16b to 16b+15. A job that ends OK or erased therefore sends Z data beats and the status beat (16 at Z = 16).

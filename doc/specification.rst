@@ -45,7 +45,7 @@ Code and number formats
    * - Item
      - Value
    * - circulant size Z
-     - 256, set by ``BS_Z`` and followed by every unit, reduced to a power of two from 8 to 128 only for layout and formal (the interface note gives the port changes)
+     - 256, set by ``BS_Z`` and followed by every unit, reduced to a power of two from 16 to 128 only for layout and formal (the interface note gives the port changes)
    * - base matrix
      - 16 layers, 144 block columns, up to 640 circulants (edges), loaded over APB
    * - codeword
