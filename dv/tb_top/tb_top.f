@@ -18,6 +18,8 @@ rtl/checkers/bs_defect_cache_checker.sv
 rtl/checkers/bs_defect_cache_bind.sv
 rtl/checkers/bs_stuck_learner_checker.sv
 rtl/checkers/bs_stuck_learner_bind.sv
+rtl/checkers/bs_sched_order_checker.sv
+rtl/checkers/bs_sched_order_bind.sv
 rtl/checkers/bs_ldpc_top_checker.sv
 rtl/checkers/bs_ldpc_top_bind.sv
 +incdir+dv/tb_top
