@@ -64,6 +64,7 @@ help:
 	@echo "make mutants           mutation runs of $(MUTANT_TABLE)"
 	@echo "make mutants-draw UNIT=name    draws the share of one unit"
 	@echo "make mutants-equiv     equivalence proofs of the surviving mutants"
+	@echo "make formal            formal proofs of dv/formal at small sizes"
 	@echo "make model             model checks of the defect-map cache protocol, outside CI"
 	@echo "make tool-versions     versions of the EDA tools"
 
@@ -243,8 +244,42 @@ model: $(addprefix $(MODEL_DIR)/,$(MODELS))
 	done; \
 	exit $$status
 
+# FORMAL
+# Each proof is a harness under dv/formal and, where its file has tasks, one task after a dash.
+# A proof passes only on sby's PASS, so a counterexample, an undecided induction, an error or the
+# time-out fails the target once every proof has run.
+FORMAL_DIR = $(BUILD)/formal
+FORMAL_TIMEOUT ?= 600
+SBY ?= sby
+FORMAL_PROOFS := fifo sched_order-count3 sched_order-count4 dec_front
+
+$(FORMAL_DIR)/%.result:
+	@name=$*; file=$${name%%-*}; task=$${name#$$file}; task=$${task#-}; \
+	start=$$(date +%s); \
+	if timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_DIR)/$* dv/formal/$$file.sby $$task \
+	    > $(FORMAL_DIR)/$*.log 2>&1; then rc=0; else rc=$$?; fi; \
+	status=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $(FORMAL_DIR)/$*.log | tail -1); \
+	[ $$rc -eq 124 ] && status=TIMEOUT; \
+	mode=$$(awk '/^mode/ { print $$2 }' dv/formal/$$file.sby); \
+	depth=$$(awk '/^depth/ { print $$2 }' dv/formal/$$file.sby); \
+	printf '%-24s %-8s %-6s %-6s %4d s\n' $* "$${status:-ERROR}" $$mode "$${depth:--}" \
+	  $$(( $$(date +%s) - start )) | tee $@
+
+formal:
+	@command -v $(SBY) >/dev/null || { echo "formal: $(SBY) not found" >&2; exit 1; }
+	@rm -rf $(FORMAL_DIR)
+	@mkdir -p $(FORMAL_DIR)
+	@printf '%-24s %-8s %-6s %-6s %6s\n' proof result mode depth time
+	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	@failed=$$(awk '$$2 != "PASS" { print $$1 }' $(FORMAL_DIR)/*.result); \
+	count=$$(cat $(FORMAL_DIR)/*.result | wc -l); \
+	if [ $$count -ne $(words $(FORMAL_PROOFS)) ] || [ -n "$$failed" ]; then \
+	  echo "formal: failed $$failed, see $(FORMAL_DIR)" >&2; exit 1; \
+	fi; \
+	echo "formal: $$count proofs passed"
+
 # NOT BUILT YET
-formal pnr:
+pnr:
 	@echo "make $@: not built yet" >&2
 	@exit 1
 
