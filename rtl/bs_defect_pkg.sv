@@ -1,4 +1,14 @@
 // Defect-table entry format and defect-map cache geometry.
+`ifndef BS_CACHE_WAYS
+`define BS_CACHE_WAYS 4
+`endif
+`ifndef BS_CACHE_SETS
+`define BS_CACHE_SETS 16
+`endif
+`ifndef BS_NUM_MSHRS
+`define BS_NUM_MSHRS 8
+`endif
+
 package bs_defect_pkg;
   import bs_pkg::*;
 
@@ -28,9 +38,10 @@ package bs_defect_pkg;
   localparam int unsigned HASH_W = 20;
 
   // CACHE GEOMETRY
-  localparam int unsigned CACHE_WAYS = 4;
-  localparam int unsigned CACHE_SETS = 16;
-  localparam int unsigned NUM_MSHRS = 8;
+  // Reduced only for formal, through the defines above.
+  localparam int unsigned CACHE_WAYS = `BS_CACHE_WAYS;
+  localparam int unsigned CACHE_SETS = `BS_CACHE_SETS;
+  localparam int unsigned NUM_MSHRS = `BS_NUM_MSHRS;
   localparam int unsigned WAY_W = $clog2(CACHE_WAYS);
   localparam int unsigned SET_W = $clog2(CACHE_SETS);
   localparam int unsigned MSHR_W = $clog2(NUM_MSHRS);
