@@ -7,6 +7,7 @@ bind bs_job_scheduler bs_job_scheduler_checker #(
     .slot            (slot_q),
     .ready_level     (ready_level),
     .cpl_level       (cpl_level),
+    .cpl_head        (cpl_head),
     .drain_pending   (drain_pending),
     .req_valid       (sense_req.req_valid),
     .req_ready       (sense_req.req_ready),

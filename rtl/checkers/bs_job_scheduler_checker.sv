@@ -11,6 +11,7 @@ module bs_job_scheduler_checker
     input slot_t                    slot          [NUM_SLOTS],
     input logic [ORDER_LEVEL_W-1:0] ready_level,
     input logic [ORDER_LEVEL_W-1:0] cpl_level,
+    input logic [       SLOT_W-1:0] cpl_head,
     input logic [    NUM_SLOTS-1:0] drain_pending,
 
     input logic       req_valid,
@@ -475,6 +476,67 @@ module bs_job_scheduler_checker
         !learn_owed_q[index] && !(learn_running_q && learn_slot_q == SLOT_W'(index)))
     else $error("slot %0d completes before its learner run", index);
   end
+
+  // COMPLETION ORDER
+  // Completion entries leave in the order the output packets ended, the learner's run included.
+  // A slot whose packet has ended ranks behind every slot whose packet ended earlier and whose
+  // entry has not been popped. The two assertions are single expressions, as the formal harness
+  // states them.
+  logic [NUM_SLOTS-1:0] in_after_packet;
+  logic [NUM_SLOTS-1:0] ended_q;
+  logic [   SLOT_W-1:0] end_rank_q      [NUM_SLOTS];
+  logic [NUM_SLOTS-1:0] popped;
+  logic [NUM_SLOTS-1:0] ended_staying;
+  logic                 packet_end;
+  logic                 checking;
+
+  assign packet_end = drain_done_valid && (drain_op_q[drain_done_slot] != DRAIN_CRC_CHECK);
+  assign checking = rst_n && out_of_reset_q;
+
+  always_comb begin
+    popped = '0;
+    if (cpl_valid && cpl_ready) begin
+      popped[cpl_head] = 1'b1;
+    end
+    ended_staying = ended_q & ~popped;
+    for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      in_after_packet[index] = (slot[index].state == SLOT_LEARN_WAIT) ||
+          (slot[index].state == SLOT_LEARNING) || (slot[index].state == SLOT_LEARNED) ||
+          (slot[index].state == SLOT_COMPLETE);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ended_q <= '0;
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        end_rank_q[index] <= '0;
+      end
+    end else begin
+      ended_q <= ended_staying;
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        for (int unsigned other = 0; other < NUM_SLOTS; other++) begin
+          if (ended_staying[index] && popped[other] && (end_rank_q[other] < end_rank_q[index]))
+          begin
+            end_rank_q[index] <= end_rank_q[index] - 1'b1;
+          end
+        end
+      end
+      if (packet_end) begin
+        ended_q[drain_done_slot] <= 1'b1;
+        end_rank_q[drain_done_slot] <= SLOT_W'($countones(ended_staying));
+      end
+    end
+  end
+
+  completion_of_packet :
+  assert property (@(posedge clk) disable iff (!checking) ended_q == in_after_packet)
+  else $error("slots %b after their packets, %b expected", in_after_packet, ended_q);
+
+  completion_in_packet_order :
+  assert property (@(posedge clk) disable iff (!checking)
+      !cpl_valid || (ended_q[cpl_head] && end_rank_q[cpl_head] == '0))
+  else $error("completion of slot %0d offered out of packet order", cpl_head);
 
   // PROGRESS
   decoder_never_waits :

@@ -10,6 +10,7 @@ bind bs_sense_rx bs_sense_rx_checker #(
     .s_tid       (s_tid),
     .arm_valid   (rx.arm_valid),
     .arm_slot    (rx.arm_slot),
+    .arm_gen     (rx.arm_gen),
     .arm_mode    (rx.arm_mode),
     .done_valid  (rx.done_valid),
     .done_slot   (rx.done_slot),

@@ -13,6 +13,7 @@ module bs_sense_rx_checker
     input logic [      TID_W-1:0]                s_tid,
     input logic                                  arm_valid,
     input logic [     SLOT_W-1:0]                arm_slot,
+    input logic [      GEN_W-1:0]                arm_gen,
     input logic [            1:0]                arm_mode,
     input logic                                  done_valid,
     input logic [     SLOT_W-1:0]                done_slot,
@@ -155,6 +156,37 @@ module bs_sense_rx_checker
     assert property (@(posedge clk) disable iff (!rst_n)
         timeout[index] |-> since_arm_q > timer_limit)
     else $error("slot %0d timed out %0d cycles after its arm", index, $sampled(since_arm_q));
+  end
+
+  // A read whose stream stalls ends within its timeout. The count starts again at the arm and at
+  // every handshake of a beat that carries the read's identifier, and it is kept apart from the
+  // receiver's own timer. Cycles in which the receiver holds a beat back are not counted, because
+  // the timer restarts only when a beat is taken from the input register. The taken beat and the
+  // timer's last count give the margin.
+  localparam int unsigned STALL_MARGIN = 2;
+
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_stall
+    logic [    GEN_W-1:0] gen_q;
+    logic [TIMEOUT_W-1:0] idle_q;  // saturating
+    logic                 own_beat;
+
+    assign own_beat = s_tvalid && s_tready && s_tid == {SLOT_W'(index), gen_q};
+
+    always_ff @(posedge clk) begin
+      if (arm_valid && arm_slot == SLOT_W'(index)) begin
+        gen_q <= arm_gen;
+      end
+      if (!rst_n || (arm_valid && arm_slot == SLOT_W'(index)) || own_beat) begin
+        idle_q <= '0;
+      end else if (s_tready && idle_q != '1) begin
+        idle_q <= idle_q + 1'b1;
+      end
+    end
+
+    stalled_read_ends :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !armed[index] || 32'(idle_q) <= 32'(timer_limit) + STALL_MARGIN)
+    else $error("read of slot %0d still armed %0d cycles after its last beat", index, idle_q);
   end
 
   // QUEUES
