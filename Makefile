@@ -249,9 +249,10 @@ model: $(addprefix $(MODEL_DIR)/,$(MODELS))
 # A proof passes only on sby's PASS, so a counterexample, an undecided induction, an error or the
 # time-out fails the target once every proof has run.
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1800
 SBY ?= sby
-FORMAL_PROOFS := fifo sched_order-count3 sched_order-count4 dec_front
+FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache \
+  dec_front sched_order-count3 sched_order-count4 fifo
 
 $(FORMAL_DIR)/%.result:
 	@name=$*; file=$${name%%-*}; task=$${name#$$file}; task=$${task#-}; \
