@@ -261,9 +261,9 @@ $(FORMAL_DIR)/%.result:
 	    > $(FORMAL_DIR)/$*.log 2>&1; then rc=0; else rc=$$?; fi; \
 	status=$$(sed -n 's/.*DONE (\([A-Z]*\),.*/\1/p' $(FORMAL_DIR)/$*.log | tail -1); \
 	[ $$rc -eq 124 ] && status=TIMEOUT; \
-	mode=$$(awk '/^mode/ { print $$2 }' dv/formal/$$file.sby); \
-	depth=$$(awk '/^depth/ { print $$2 }' dv/formal/$$file.sby); \
-	printf '%-24s %-8s %-6s %-6s %4d s\n' $* "$${status:-ERROR}" $$mode "$${depth:--}" \
+	mode=$$(awk -v task="$$task:" '$$1 == "mode" || ($$1 == task && $$2 == "mode") { print $$NF }' dv/formal/$$file.sby); \
+	depth=$$(awk -v task="$$task:" '$$1 == "depth" || ($$1 == task && $$2 == "depth") { print $$NF }' dv/formal/$$file.sby); \
+	printf '%-24s %-8s %-6s %-6s %4d s\n' $* "$${status:-ERROR}" "$${mode:-?}" "$${depth:--}" \
 	  $$(( $$(date +%s) - start )) | tee $@
 
 formal:
