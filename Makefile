@@ -272,10 +272,10 @@ formal:
 	@mkdir -p $(FORMAL_DIR)
 	@printf '%-24s %-8s %-6s %-6s %6s\n' proof result mode depth time
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
-	@failed=$$(awk '$$2 != "PASS" { print $$1 }' $(FORMAL_DIR)/*.result); \
+	@failed=$$(awk '$$2 != "PASS" { printf "%s ", $$1 }' $(FORMAL_DIR)/*.result); \
 	count=$$(cat $(FORMAL_DIR)/*.result | wc -l); \
 	if [ $$count -ne $(words $(FORMAL_PROOFS)) ] || [ -n "$$failed" ]; then \
-	  echo "formal: failed $$failed, see $(FORMAL_DIR)" >&2; exit 1; \
+	  echo "formal: $${failed}failed, see $(FORMAL_DIR)" >&2; exit 1; \
 	fi; \
 	echo "formal: $$count proofs passed"
 

@@ -306,6 +306,92 @@ Defect-map cache tests
 
 Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants, the owners of write-backs and every M-plane write.
 
+Formal proofs
+-------------
+
+``make formal`` runs the harnesses of ``dv/formal`` with Yosys and sby at the sizes below. A harness drives its unit from free inputs and assumes only what the neighbouring units and the interface guarantee, most of it stated as checker assertions on those units, together with a locked configuration and the reductions named in the table. It states every property as an immediate assertion that names the concurrent assertion it mirrors. The checker of ``bs_sched_order`` is proved as it stands, because its assertions are single expressions. A proof passes only on sby's PASS. A counterexample, an undecided induction or the time-out (``FORMAL_TIMEOUT``, 1,800 s) fails the target after every proof has run.
+
+Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs are BMC runs and show that no violation exists within the stated number of cycles after reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 16 18 14 26
+
+   * - Property
+     - Unit and size
+     - Proof
+     - Mirrors
+     - Result
+   * - popped heads in push order, level and flags consistent
+     - ``bs_fifo``, 2 bits by 3
+     - full, pdr
+     - ``head_in_order``, ``level_in_range``, ``full_matches_level``, ``empty_matches_level``
+     - passes
+   * - the oldest pending slot is served, ties by slot number, none lost
+     - ``bs_sched_order``, 3 and 4 slots
+     - full, pdr
+     - ``oldest_first``, ``pending_of_asks``
+     - passes
+   * - a masked position enters stage 3 of the decoder as zero, and only a masked decode zeroes it
+     - ``bs_dec_front`` with the mapper, Z = 256, one watched position of a modelled M plane
+     - full, k-induction at depth 4
+     - ``masked_lane_enters_zero`` (block checker)
+     - passes
+   * - receiver, decoder and formatter own a slot exactly while its state says so, one of each at a time, queues match the states, the learner starts only for an owed run after a successful decode whose CRC-32 passed, completions wait for the learner, no shared unit waits while a slot is ready for it
+     - ``bs_job_scheduler``, 3 slots, keys, tags and iteration counts held at zero
+     - full, pdr
+     - ``armed_matches_table``, ``decoding_matches_table``, ``draining_matches_table``, ``arm_only_when_idle``, ``generation_steps``, ``one_decode_per_slot``, ``one_drain_per_slot``, ``dispatch_of_ready_slot``, ``drain_of_waiting_slot``, ``ready_queue_matches``, ``completion_queue_matches``, ``drain_requests_match``, ``live_only_in_use``, ``learn_start_owed``, ``learn_start_after_success``, ``learn_one_run``, ``learn_before_completion``, ``decoder_never_waits``, ``formatter_never_waits``, ``completion_offered``
+     - passes
+   * - no second lookup of a slot while one is outstanding
+     - ``bs_job_scheduler``, 3 slots
+     - bounded, 16 cycles
+     - ``one_lookup_per_slot``
+     - fails at cycle 12, see the known issues
+   * - completion entries in the order the packets ended
+     - ``bs_job_scheduler``, 3 slots
+     - bounded, 20 cycles
+     - ``completion_of_packet``, ``completion_in_packet_order``
+     - fails at cycle 18, see the known issues
+   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), and its timer stays in range
+     - ``bs_sense_rx``, Z = 128, ``SENSE_TIMEOUT`` 1 to 3
+     - bounded, 10 cycles
+     - ``stalled_read_ends``, ``timer_bounded``
+     - passes
+   * - no entry address in two miss registers or in two lines of a set
+     - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, learner idle
+     - bounded, 10 cycles
+     - ``mshr_unique``, ``line_unique``
+     - passes
+
+Each fault below was applied to a copy of the tree to show that its proof can fail, and never kept.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Fault applied to the copy
+     - Proof that failed
+   * - ``bs_fifo`` keeps its level on a pop
+     - ``fifo``
+   * - ``bs_fifo`` never returns entry 1 as its head
+     - ``fifo``
+   * - ``bs_sched_order`` orders a tie by the higher slot number
+     - ``sched_order-count3``
+   * - ``bs_sched_order`` forgets that a pending slot is older than one that asks later
+     - ``sched_order-count3``
+   * - the mapper gates the mask with the 2-bit flag instead of the mask flag
+     - ``dec_front``
+   * - the front end never reads the M plane
+     - ``dec_front``
+   * - every ready slot of the scheduler enters the decoding state at a dispatch
+     - ``job_scheduler-ownership``
+   * - the receiver's timer limit one cycle longer than ``SENSE_TIMEOUT`` allows
+     - ``sense_rx``
+   * - the cache never joins a miss to the register that already holds its address
+     - ``defect_cache``
+
+These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
+
 Targets
 -------
 

@@ -17,8 +17,7 @@ module bs_sense_rx_formal
     input logic [NUM_PLANES-1:0][Z-1:0]         rdata
 );
 
-  localparam int unsigned STALL_MARGIN = 2;
-  localparam int unsigned REPORT_WATCHDOG = 64;
+  localparam int unsigned STALL_MARGIN = 1;  // one less than the checker allows
   localparam int unsigned TIMEOUT_MAX = 3;  // largest SENSE_TIMEOUT tried
 
   // DESIGN
@@ -96,13 +95,14 @@ module bs_sense_rx_formal
   end
 
   // PROPERTIES
-  // Mirrors stalled_read_ends, timer_bounded and report_in_time of bs_sense_rx_checker, with the
-  // same counters.
+  // Mirrors stalled_read_ends and timer_bounded of bs_sense_rx_checker, with the same counter. The
+  // limit is taken from SENSE_TIMEOUT rather than from the receiver's limit register, and the
+  // margin is one cycle tighter, so that a timer one cycle late fails here. The
+  // bound is shorter than the checker's report watchdog, so report_in_time is left out.
   for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_slot
     logic [GEN_W-1:0] gen_q;
     logic [TIMEOUT_W-1:0] idle_q;
     logic own_beat;
-    logic [$clog2(REPORT_WATCHDOG+1)-1:0] waiting_q;
 
     assign own_beat = s_tvalid && s_tready && s_tid == {SLOT_W'(index), gen_q};
 
@@ -115,20 +115,14 @@ module bs_sense_rx_formal
       end else if (s_tready && idle_q != '1) begin
         idle_q <= idle_q + 1'b1;
       end
-      if (!rst_n || !u_rx.pending_q[index]) begin
-        waiting_q <= '0;
-      end else if (32'(waiting_q) < REPORT_WATCHDOG) begin
-        waiting_q <= waiting_q + 1'b1;
-      end
     end
 
     always_comb begin
       if (rst_n && started_q) begin
         assert (!u_rx.armed_q[index] ||
-                32'(idle_q) <= 32'(u_rx.timer_limit_q) + STALL_MARGIN);  // stalled_read_ends
+                32'(idle_q) + 1 <= 32'(cfg.sense_timeout) + STALL_MARGIN);  // stalled_read_ends
         assert (!u_rx.armed_q[index] ||
                 u_rx.timer_q[index] <= u_rx.timer_limit_q);  // timer_bounded
-        assert (32'(waiting_q) < REPORT_WATCHDOG);  // report_in_time
       end
     end
   end
