@@ -317,6 +317,9 @@ gate-sim: build/code/pool_z$(GATE_SIZE).hex
 FORMAL_DIR = $(BUILD)/formal
 FORMAL_TIMEOUT ?= 1800
 SBY ?= sby
+# A proof that finds a fault in the design stays in and is listed here with its known issue. It
+# must end in FAIL with a counterexample; a pass or any other end fails the target.
+FORMAL_XFAIL :=
 FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache \
   dec_front sched_order-count3 sched_order-count4 fifo
 
@@ -338,12 +341,14 @@ formal:
 	@mkdir -p $(FORMAL_DIR)
 	@printf '%-24s %-8s %-6s %-6s %6s\n' proof result mode depth time
 	@$(MAKE) --no-print-directory -k -j $(JOBS) $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS)))
-	@failed=$$(awk '$$2 != "PASS" { printf "%s ", $$1 }' $(FORMAL_DIR)/*.result); \
+	@failed=$$(awk -v known=" $(FORMAL_XFAIL) " \
+	  '($$2 != "PASS" && $$2 != "FAIL") || ($$2 == "FAIL") != (index(known, " " $$1 " ") > 0) \
+	  { printf "%s ", $$1 }' $(FORMAL_DIR)/*.result); \
 	count=$$(cat $(FORMAL_DIR)/*.result | wc -l); \
 	if [ $$count -ne $(words $(FORMAL_PROOFS)) ] || [ -n "$$failed" ]; then \
-	  echo "formal: $${failed}failed, see $(FORMAL_DIR)" >&2; exit 1; \
+	  echo "formal: $${failed}failed or passed against its listing, see $(FORMAL_DIR)" >&2; exit 1; \
 	fi; \
-	echo "formal: $$count proofs passed"
+	echo "formal: $$count proofs as listed, $(words $(FORMAL_XFAIL)) of them known failures"
 
 tool-versions:
 	@$(TOOL_VERSIONS)
