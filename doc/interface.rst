@@ -559,6 +559,11 @@ The defect table is read and written through an AXI4 master with 128-bit data, 4
 
 The entry format is in the specification, section Defect map. Every transaction moves one whole entry.
 
+- A read is one burst of 17 beats (``ARLEN`` = 16) at the entry's address, with ``ARID`` equal to the number of the miss-status register, 0 to 7. Up to eight reads are outstanding, each with its own ID, and their data may interleave.
+- A write is one burst of 17 beats (``AWLEN`` = 16) with ``AWID`` = 0 and full strobes. At most one write is outstanding. Write data may be offered before, with or after its address.
+- Every valid output holds its payload stable until its ready, and ``m_axi_rready`` and ``m_axi_bready`` may be low for any number of cycles.
+- The AXI4 reset is global: the interconnect and the DRAM slave must be reset together with the block, so no transaction survives a reset. Write data carries no ID, so a write burst cut by a reset could not be told from a new one. An R beat or B response whose ID has no outstanding transaction is still accepted and dropped.
+
 Reduced circulant size
 ----------------------
 
@@ -567,11 +572,6 @@ Layout and formal builds set a smaller circulant size Z, a power of two from 16 
 - A sense packet keeps two beats a block column (288 a plane). The first beat of column c holds its lanes in ``s_sense_tdata[Z-1:0]``, and the rest of that beat and the whole second beat are ignored and take no part in the erased-page count.
 - The information block is Z x 16 bytes, the user bytes followed by their CRC-32, and data beat b still holds its bytes 16b to 16b+15. A job that ends OK or erased therefore sends Z data beats and the status beat (16 at Z = 16).
 - A defect slot's position is at most 144 Z - 1, and the learner never writes a larger one.
-
-- A read is one burst of 17 beats (``ARLEN`` = 16) at the entry's address, with ``ARID`` equal to the number of the miss-status register, 0 to 7. Up to eight reads are outstanding, each with its own ID, and their data may interleave.
-- A write is one burst of 17 beats (``AWLEN`` = 16) with ``AWID`` = 0 and full strobes. At most one write is outstanding. Write data may be offered before, with or after its address.
-- Every valid output holds its payload stable until its ready, and ``m_axi_rready`` and ``m_axi_bready`` may be low for any number of cycles.
-- The AXI4 reset is global: the interconnect and the DRAM slave must be reset together with the block, so no transaction survives a reset. Write data carries no ID, so a write burst cut by a reset could not be told from a new one. An R beat or B response whose ID has no outstanding transaction is still accepted and dropped.
 
 Requests that meet
 ------------------

@@ -49,9 +49,9 @@ Code and number formats
    * - base matrix
      - 16 layers, 144 block columns, up to 640 circulants (edges), loaded over APB
    * - codeword
-     - n = 36,864 bits, information in block columns 0 to 127 (k = 32,768)
+     - n = 144 Z bits, information in block columns 0 to 127 (k = 128 Z), so n = 36,864 and k = 32,768 at Z = 256
    * - information block
-     - 4,092 user bytes followed by their CRC-32, 4,096 bytes
+     - 16 Z bytes, the user bytes followed by their CRC-32 (4,092 and 4,096 bytes at Z = 256)
    * - bit position
      - bit (c, j), lane j of block column c, is position Z c + j
    * - channel LLR
@@ -181,7 +181,7 @@ The decoder runs layered offset min-sum with self-correction on one frame at a t
 Arithmetic
 ~~~~~~~~~~
 
-Conventions: a circulant of layer k at block column c with shift s connects check row r (0 to 255) of layer k to bit (c, (r + s) mod 256). hd(v) is 1 when v < 0 and 0 otherwise, so a zero value decides 0. sat6(v) clamps v to [-31, 31].
+Conventions: a circulant of layer k at block column c with shift s connects check row r (0 to Z - 1) of layer k to bit (c, (r + s) mod Z). Only the low log2 Z bits of a shift are used, so a shift is taken mod Z. hd(v) is 1 when v < 0 and 0 otherwise, so a zero value decides 0. sat6(v) clamps v to [-31, 31].
 
 The matrix RAM holds edges 0 to E-1 in schedule order. Layer k (0 to 15) is the k-th run of edges closed by an entry with ``last`` set, and the position p of an edge inside its layer counts from 0. The channel LLR L(c, j) is the mapper's output for bit (c, j).
 
@@ -189,7 +189,7 @@ The state of a frame is APP(c, j) for every bit, a record of min1, min2 (3-bit u
 
 A channel LLR enters the APP companded. E(n) is 0, 1, 2, 3, 5, 7, 10 and 14 for n = 0 to 7, and E(8) = 14, so a table entry of -8 enters as -14. The offset of steps 2 and 6 never takes a nonzero magnitude below 1: off(m) = max(m - offset, min(m, 1)).
 
-Layer pass t (t = 0, 1, 2 and so on) processes layer k = t mod 16 in iteration i = t div 16. For every row r of layer k, with the layer's edges at positions p = 0 to d-1, each with column c_p, shift s_p, edge number e_p and bit b_p = (c_p, (r + s_p) mod 256):
+Layer pass t (t = 0, 1, 2 and so on) processes layer k = t mod 16 in iteration i = t div 16. For every row r of layer k, with the layer's edges at positions p = 0 to d-1, each with column c_p, shift s_p, edge number e_p and bit b_p = (c_p, (r + s_p) mod Z):
 
 1. a_p = APP(b_p), except on the first touch of column c_p in the frame (i = 0 and no earlier layer pass of this frame contains c_p), where a_p = E(abs(L(b_p))), negated when L(b_p) < 0. A masked bit (L = 0) enters as 0.
 2. R_old_p = 0 when i = 0. Otherwise, with m = min2(k, r) when p = idx(k, r) and m = min1(k, r) otherwise, mag = off(m), and R_old_p = -mag when sgn(e_p, r) = 1, else mag.
@@ -201,7 +201,7 @@ Layer pass t (t = 0, 1, 2 and so on) processes layer k = t mod 16 in iteration i
 
 An erased Q_p enters the check node as zero, so the other edges of the row get a zero message, while its own edge gets the message of the others. Because S counts the sign of every Q, S ^ sgn(e_p, r) gives back the old hard decision of every edge, erased or not, and no flag per edge is kept.
 
-With magnitudes of at most 7, the four messages of a column add up to at most 28, below the APP limit of 31. A value clipped at 31 loses the part of the sum above 31, and what is left of the channel value in it is 31 less the column's messages, so it stays at least 3 and keeps the sign of the clipped value. With a limit of 15 the messages could add up to 56, and the channel's share of a clipped APP could fall to -25. When the messages of a converged frame then shrank, its bits turned one after another, and the frame could end on the complement of the word sent, which is a codeword because every row has even weight. The bound holds at every offset and for every loaded matrix whose columns have weight 4 or less.
+With magnitudes of at most 7, the four messages of a column add up to at most 28, below the APP limit of 31. A value clipped at 31 loses the part of the sum above 31, and what is left of the channel value in it is 31 less the column's messages, so it stays at least 3 and keeps the sign of the clipped value. With a limit of 15 the messages could add up to 60 at offset 0, and the channel's share of a clipped APP could fall to -29. When the messages of a converged frame then shrank, its bits turned one after another, and the frame could end on the complement of the word sent, which is a codeword because every row has even weight. The bound holds at every offset for every loaded matrix whose columns have weight 4 or less. The matrix checks do not reject a column of weight 5 or more, and for such a matrix the bound does not hold.
 
 The layer pass has zero parity when, for every row r, the XOR over p of hd(a_p) is 0. It flips when any write of step 6 gives hd(APP(b_p)) different from hd(a_p).
 
@@ -253,9 +253,9 @@ Output formatter
 
 The formatter serves one drain command at a time.
 
-- The CRC check reads X block columns 0 to 127 and computes the CRC-32 of bytes 0 to 4,091 of the information block. It passes when the result equals bytes 4,092 to 4,095 read as a little-endian word.
-- The data packet sends X block columns 0 to 127 as 256 beats, then the status beat.
-- The erased packet sends 256 all-ones beats, then the status beat.
+- The CRC check reads X block columns 0 to 127 and computes the CRC-32 of bytes 0 to 16 Z - 5 of the information block (4,091 at Z = 256). It passes when the result equals the last four bytes read as a little-endian word.
+- The data packet sends X block columns 0 to 127 as Z beats (256 at full size), then the status beat.
+- The erased packet sends Z all-ones beats, then the status beat.
 - The status packet sends the status beat alone.
 
 The CRC-32 is the reflected CRC-32 of IEEE 802.3 (polynomial 0x04C11DB7, initial value 0xFFFFFFFF, input and output reflected, final XOR 0xFFFFFFFF), the value that zlib's ``crc32`` returns. Bytes enter in order, each least significant bit first.
@@ -320,7 +320,7 @@ Lookup outcome
 The outcome for a key is decided on the entry at the key's address.
 
 - A header whose valid bit is clear means the codeword has no entry. No other check is made, so a table cleared to zero holds no entries.
-- A header whose valid bit is set is checked: the CRC-16 matches, the slot count is at most 64, the used slots are in strictly ascending position under 36,864 and the next scan column is under 144. An entry that fails is dropped, never applied, and ``DEFECT_BAD`` counts it. A read burst with any beat not OKAY is dropped and counted the same way.
+- A header whose valid bit is set is checked: the CRC-16 matches, the slot count is at most 64, the used slots are in strictly ascending position under n and the next scan column is under 144. An entry that fails is dropped, never applied, and ``DEFECT_BAD`` counts it. A read burst with any beat not OKAY is dropped and counted the same way.
 - An entry that passes and whose key equals the lookup's key is present. One that holds another key means no entry for this key.
 
 Cache
