@@ -148,7 +148,37 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The specification and the known issues say that the matrix stalls only at a frame switch after an early end. The throughput budget still holds.
      - ``dec_throughput`` (no stall at the limit), ``flow_hazard_top``
    * - AR3
-     - The decoder ended 6 of 1,000 frames of each FER seed with success on the complement of the word sent, a codeword because every row has even weight. Check-node magnitudes of up to 15 let the four messages of a column reach 56 against an APP limit of 31, so a clipped APP could hold a channel share of -25, and a converged frame whose messages shrank drifted to the complement.
+     - The decoder ended 6 of 1,000 frames of each FER seed with success on the complement of the word sent, a codeword because every row has even weight. Check-node magnitudes of up to 15 let the four messages of a column reach 56 against an APP limit of 31 (60 at offset 0), so a clipped APP could hold a channel share of -29, and a converged frame whose messages shrank drifted to the complement.
      - high
      - The magnitude of Q is saturated to 7, so four messages add up to at most 28 and a clipped APP keeps at least 3 of channel value with its own sign. The top-level testbench and the FER runs check the syndrome of every successful decode.
      - decoder test ``dec_miscorrection``, ``make fer`` and ``make mask-fer`` (no success on another word)
+   * - RZ1
+     - The reduced-size section of the interface note sat inside the DRAM port section, so the burst, ID and reset rules of the DRAM port read as rules of reduced builds only.
+     - medium
+     - The section follows the DRAM rules.
+     - document order only, no test
+   * - RZ2
+     - The specification fixed the information block at 4,096 bytes and the data packet at 256 beats, which do not exist at Z = 16.
+     - medium
+     - The block is 16 Z bytes with the CRC-32 in its last four, and the data and erased packets have Z beats.
+     - top tests ``smoke_z16`` and ``learn_promote_z16`` (output packets and CRC at Z = 16 against the model)
+   * - RZ3
+     - The lifting rule still read (r + s) mod 256, so at Z = 16 a shift of 20 named lane 20 of a 16-lane column.
+     - medium
+     - Rows run from 0 to Z - 1 and a shift is taken mod Z, which is what the rotator does with the low bits.
+     - top tests ``smoke_z16`` and ``learn_promote_z16`` (decodes at Z = 16 against the model)
+   * - RZ4
+     - The entry check bounded positions by 36,864 at every size, so at a reduced size an entry with a larger position would pass and be expanded out of range.
+     - low
+     - The check bounds positions by n = 144 Z, as the entry check of the cache does.
+     - learner unit tests at Z = 16 and 32; no cache test at a reduced size
+   * - AR4
+     - The clipping bound of AR3 assumes column weight 4, but the matrix checks accept a column in five layers, for which a clipped APP can again hold a channel share of -4.
+     - low
+     - Not fixed. The specification states the limit of the bound. A matrix check on column weight would close it.
+     - listed in the known issues
+   * - SR1
+     - The sense-request acceptance now reaches the slot table a cycle late. Worked through back-to-back requests with ready high and low, a request in the cycle of a reset or flush, and the generation wrap, the interface note and the specification agree.
+     - none
+     - No fault. The port offers at most one request every two cycles, which is negligible next to a read of 288 beats or more.
+     - scheduler checker assertions ``accept_recorded``, ``one_held_slot`` and the top tests ``flow_stress`` and ``flow_generation_wrap``
