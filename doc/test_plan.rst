@@ -524,10 +524,10 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
      - a learner write-back ends in an error with a lookup joined. A lookup in the cycle after the response reaches the tag stage, or a prefetch in that cycle, joins the re-read, which counts once in ``DEFECT_MISSES``.
    * - ``cache_meet_write_error``
      - a failed write-back with no owner, and a lookup in the cycle of the response. It misses, reads the old entry again and never sees the failed one.
-   * - ``cache_meet_unpin_commit``, ``cache_meet_unpin_abandon``
-     - every way of the set but the learner's is pinned. A prefetch decided in the cycle the learner's pin ends (OKAY response, or the cycle after an abandon) takes that way.
-   * - ``cache_meet_abandon_cycle``
-     - the same prefetch decided in the abandon's own cycle, where the specification releases the pin. Marked xfail, see the known issues.
+   * - ``cache_meet_unpin_commit``, ``cache_meet_abandon_cycle``
+     - every way of the set but the learner's is pinned. A prefetch decided in the cycle the learner's pin ends (the OKAY response reaching the tag stage, or the abandon) takes that way.
+   * - ``cache_meet_unpin_abandon``
+     - the same prefetch decided in the cycle after the abandon also takes the way
    * - ``cache_meet_fill_hits``
      - a fill ends while the expander serves a hit and the next hit waits in the tag stage. The fill's owner is served before the waiting hit.
    * - ``cache_meet_result_live``

@@ -142,17 +142,6 @@ module bs_defect_tags
   key_t        [NUM_CLIENTS-1:0]              join_key_q;
   tid_t        [NUM_CLIENTS-1:0]              join_tid_q;
 
-  // The abandon is registered, because it arrives late from the learner.
-  logic abandon_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abandon_q <= 1'b0;
-    end else begin
-      abandon_q <= abandon;
-    end
-  end
-
   // LIVENESS
   // A scheduler lookup is dropped wherever it waits once its slot is no longer live.
   function automatic logic is_live(tid_t tid, logic [NUM_SLOTS-1:0] live,
@@ -241,7 +230,7 @@ module bs_defect_tags
     if (commit_done && commit_error) begin
       line_state_event[hold_line_q] = refill ? LINE_FILLING : LINE_INVALID;
     end
-    hold_event = hold_q && !abandon_q && !commit_done;
+    hold_event = hold_q && !abandon && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
   end
 

@@ -416,21 +416,10 @@ module bs_defect_cache_checker
   else $error("pinned line %0d replaced", alloc_line);
 
   // The learner's pin ends in the cycle of its write response or its abandon, but the hold bit
-  // falls a cycle later, and two cycles after an abandon, which the cache registers.
-  logic abandon_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      abandon_q <= 1'b0;
-    end else begin
-      abandon_q <= abandon;
-    end
-  end
-
+  // falls a cycle later.
   held_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid && !alloc_refill && hold && !commit_done && !abandon && !abandon_q |->
-      alloc_line != hold_line)
+      alloc_valid && !alloc_refill && hold && !commit_done && !abandon |-> alloc_line != hold_line)
   else $error("the learner's line replaced");
 
   // WRITE-BACK OWNERS
