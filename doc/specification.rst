@@ -334,7 +334,7 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 - A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A commit of the line starts only after every waiting owner has been served. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated, and its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
-Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill or a write-back leaves the tag stage at once. Every event that changes line state (the last beat of a fill, a write response, the end of a read, the start of a commit, an abandon) takes effect in the cycle it happens, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle.
+Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill or a write-back leaves the tag stage at once. Every event that changes line state or a pin takes effect in the cycle it reaches the tag stage, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle. The learner's abandon, the start of a commit and the end of a read reach it in their own cycle. A write response reaches it in the cycle after its B handshake, because the response is registered at the port. The end of a fill reaches it four cycles after the R handshake of its last beat, because the beat is registered at the port, written into the line and folded into the CRC-16, and the check is registered before the line may become valid. Both delays only lengthen the write-back or the fill as the tag stage sees it, so a lookup in those cycles joins the transaction and is answered when it ends.
 
 Mask expander
 ~~~~~~~~~~~~~
