@@ -537,9 +537,7 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
    * - ``cache_meet_eight_mix``
      - three lookups, the learner and four prefetches take all eight miss-status registers, and a prefetch decided in the next cycle is dropped
 
-Every bypass of the tag stage but one also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. The fourteen runs take about 20 seconds, so the target is cheap enough for CI.
-
-The exception is the filling state that the allocation of the cycle before writes into the set view. Removing it survived ``cache_meet_alloc_pin``, and by our reading it changes no outcome today, because the pending write already pins the line and the register patch turns a lookup of the same address into a join. It gets a row once the pin stops seeing the pending write.
+Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. The fifteen live rows ran in about 30 seconds with two jobs, so the target is cheap enough for CI.
 
 Targets
 -------
