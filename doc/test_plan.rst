@@ -524,10 +524,10 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
      - a learner write-back ends in an error with a lookup joined. A lookup in the cycle after the response reaches the tag stage, or a prefetch in that cycle, joins the re-read, which counts once in ``DEFECT_MISSES``.
    * - ``cache_meet_write_error``
      - a failed write-back with no owner, and a lookup in the cycle of the response. It misses, reads the old entry again and never sees the failed one.
-   * - ``cache_meet_unpin_commit``, ``cache_meet_unpin_abandon``
-     - every way of the set but the learner's is pinned. A prefetch decided in the cycle the learner's pin ends (OKAY response, or the cycle after an abandon) takes that way.
-   * - ``cache_meet_abandon_cycle``
-     - the same prefetch decided in the abandon's own cycle, where the specification releases the pin. Marked xfail, see the known issues.
+   * - ``cache_meet_unpin_commit``, ``cache_meet_abandon_cycle``
+     - every way of the set but the learner's is pinned. A prefetch decided in the cycle the learner's pin ends (the OKAY response reaching the tag stage, or the abandon) takes that way.
+   * - ``cache_meet_unpin_abandon``
+     - the same prefetch decided in the cycle after the abandon also takes the way
    * - ``cache_meet_fill_hits``
      - a fill ends while the expander serves a hit and the next hit waits in the tag stage. The fill's owner is served before the waiting hit.
    * - ``cache_meet_result_live``
@@ -537,9 +537,7 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
    * - ``cache_meet_eight_mix``
      - three lookups, the learner and four prefetches take all eight miss-status registers, and a prefetch decided in the next cycle is dropped
 
-Every bypass of the tag stage but one also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. The fourteen runs take about 20 seconds, so the target is cheap enough for CI.
-
-The exception is the filling state that the allocation of the cycle before writes into the set view. Removing it survived ``cache_meet_alloc_pin``, and by our reading it changes no outcome today, because the pending write already pins the line and the register patch turns a lookup of the same address into a join. It gets a row once the pin stops seeing the pending write.
+Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. The fifteen live rows ran in about 30 seconds with two jobs, so the target is cheap enough for CI.
 
 Formal proofs
 -------------
