@@ -108,8 +108,11 @@ module bs_defect_cache_checker
     input logic [         NUM_CLIENTS-1:0]          write_owner       // live write-back owner
 );
 
-  // Reset low in the sampled cycle also excuses a drop or a change, because disable iff sees the
-  // current reset, which a testbench may release in the same time step.
+  // Handshake rules take reset from the sampled values as well as from disable iff, which sees the
+  // current value. On the last edge of a reset the sampled rst_n is low while a release in the same
+  // time step has already raised the current one, so an attempt there is not disabled. The sampled
+  // rst_n in the antecedent keeps such an edge from starting an attempt, and in the consequent it
+  // excuses a drop or a change at the first edge of a reset.
 
   // RESET
   no_transfer_in_reset :
@@ -137,35 +140,35 @@ module bs_defect_cache_checker
 
   ar_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      arvalid && !arready |=> !rst_n || (arvalid && $stable(
+      rst_n && arvalid && !arready |=> !rst_n || (arvalid && $stable(
       ar_payload
   )))
   else $error("AR dropped or changed before ready");
 
   aw_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      awvalid && !awready |=> !rst_n || (awvalid && $stable(
+      rst_n && awvalid && !awready |=> !rst_n || (awvalid && $stable(
       aw_payload
   )))
   else $error("AW dropped or changed before ready");
 
   w_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wvalid && !wready |=> !rst_n || (wvalid && $stable(
+      rst_n && wvalid && !wready |=> !rst_n || (wvalid && $stable(
       w_payload
   )))
   else $error("W dropped or changed before ready");
 
   r_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rvalid && !rready |=> !rst_n || (rvalid && $stable(
+      rst_n && rvalid && !rready |=> !rst_n || (rvalid && $stable(
       r_payload
   )))
   else $error("R dropped or changed before ready");
 
   b_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      bvalid && !bready |=> !rst_n || (bvalid && $stable(
+      rst_n && bvalid && !bready |=> !rst_n || (bvalid && $stable(
       b_payload
   )))
   else $error("B dropped or changed before ready");
@@ -235,7 +238,7 @@ module bs_defect_cache_checker
   // A prefetch that the address stage cannot take in its cycle is dropped by the scheduler.
   lookup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup_ready && !lookup_prefetch |=> !rst_n ||
+      rst_n && lookup_valid && !lookup_ready && !lookup_prefetch |=> !rst_n ||
       (lookup_valid && $stable(
       {lookup_key, lookup_prefetch, lookup_tid}
   )))
@@ -294,7 +297,7 @@ module bs_defect_cache_checker
 
   learn_lookup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      learn_lookup_valid && !learn_lookup_ready |=> !rst_n ||
+      rst_n && learn_lookup_valid && !learn_lookup_ready |=> !rst_n ||
       (learn_lookup_valid && $stable(
       learn_lookup_key
   )))
@@ -302,7 +305,7 @@ module bs_defect_cache_checker
 
   commit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && !commit_ready |=> !rst_n ||
+      rst_n && commit_valid && !commit_ready |=> !rst_n ||
       (commit_valid && $stable(
       {commit_data, commit_last}
   )))

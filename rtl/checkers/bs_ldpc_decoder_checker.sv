@@ -6,6 +6,8 @@ module bs_ldpc_decoder_checker
     input logic                    clk,
     input logic                    rst_n,
     // DISPATCH
+    // The sampled rst_n keeps the last edge of a reset from starting an attempt. Disable iff sees the
+    // current rst_n, which a release in the same time step has already raised.
     input logic                    start_valid,
     input logic                    start_ready,
     input logic       [SLOT_W-1:0] start_slot,
@@ -61,7 +63,7 @@ module bs_ldpc_decoder_checker
   // DISPATCH
   start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_valid && !start_ready |=> start_valid && $stable(
+      rst_n && start_valid && !start_ready |=> start_valid && $stable(
       {start_slot, start_mode, start_page_type, start_use_mask, start_iter_limit}
   ))
   else $error("decoder dispatch dropped or changed while held off");

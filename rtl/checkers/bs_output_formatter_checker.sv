@@ -108,7 +108,8 @@ module bs_output_formatter_checker
   else $error("drain command for slot %0d", cmd_slot);
 
   done_after_status :
-  assert property (@(posedge clk) disable iff (!rst_n) m_tvalid && m_tready && m_tlast |=> done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && m_tvalid && m_tready && m_tlast |=> done_valid)
   else $error("status beat sent without a done");
 
   done_when_busy :

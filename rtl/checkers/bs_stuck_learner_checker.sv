@@ -67,9 +67,11 @@ module bs_stuck_learner_checker
   end
 
   // HANDSHAKES
+  // The sampled rst_n keeps the last edge of a reset from starting an attempt. Disable iff sees the
+  // current rst_n, which a release in the same time step has already raised.
   start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_valid && !start_ready |=> start_valid && $stable(
+      rst_n && start_valid && !start_ready |=> start_valid && $stable(
       start_slot
   ) && $stable(
       start_key
@@ -78,14 +80,14 @@ module bs_stuck_learner_checker
 
   lookup_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lookup_valid && !lookup_ready |=> lookup_valid && $stable(
+      rst_n && lookup_valid && !lookup_ready |=> lookup_valid && $stable(
       lookup_key
   ))
   else $error("learner lookup changed before it was taken");
 
   commit_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      commit_valid && !commit_ready |=>
+      rst_n && commit_valid && !commit_ready |=>
       commit_valid && $stable(
       commit_data
   ) && $stable(
