@@ -101,6 +101,16 @@ module tb_cache_dram (
     axi.bid = '0;
     axi.bresp = '0;
 
+    // Valid is dropped as reset is asserted, not at the next edge, because the AXI4 reset rule
+    // wants RVALID and BVALID low throughout reset. A reset of one cycle has only one edge.
+    fork
+      forever begin
+        @(negedge rst_n);
+        axi.rvalid <= 1'b0;
+        axi.bvalid <= 1'b0;
+      end
+    join_none
+
     forever begin
       @(posedge clk);
       cycle++;

@@ -335,6 +335,16 @@ module bs_tb_dram_slave #(
     m_axi_rresp = RESP_OKAY;
     m_axi_rlast = 1'b0;
 
+    // Valid is dropped as reset is asserted, not at the next edge, because the AXI4 reset rule
+    // wants RVALID and BVALID low throughout reset. A reset of one cycle has only one edge.
+    fork
+      forever begin
+        @(negedge rst_n);
+        m_axi_rvalid <= 1'b0;
+        m_axi_bvalid <= 1'b0;
+      end
+    join_none
+
     forever begin
       @(posedge clk);
       cycle++;
