@@ -235,11 +235,10 @@ module bs_learn_scan
   logic [COL_W-1:0]                          extract_column_q;
   logic [GROUPS-1:0]                         group_any;
   logic [GROUPS-1:0]                         group_first;
-  logic [GROUPS-1:0]                         group_more;
   logic [GROUPS-1:0][GROUP_W-1:0]            group_cleared;
   logic [GROUPS-1:0][GROUP_LANE_W-1:0]       group_low;
   logic [GROUP_INDEX_W-1:0]                  first_index;
-  logic                                      more_bits;
+  logic                                      extract_last_q;  // at most one lane left
   logic                                      column_finished;
   logic                                      emit;
 
@@ -247,7 +246,6 @@ module bs_learn_scan
     for (int group = 0; group < GROUPS; group++) begin
       group_any[group] = |extract_evidence_q[group];
       group_cleared[group] = extract_evidence_q[group] & (extract_evidence_q[group] - 1'b1);
-      group_more[group] = |group_cleared[group];
       group_low[group] = '0;
       for (int lane = GROUP_W - 1; lane >= 0; lane--) begin
         if (extract_evidence_q[group][lane]) begin
@@ -268,9 +266,37 @@ module bs_learn_scan
     end
   end
 
-  assign more_bits = (|(group_any & ~group_first)) || (|(group_more & group_first));
+  // LAST LANE
+  // Whether the held column ends this cycle is kept in a register rather than found from the
+  // search, because the pop it decides selects every extractor flop. A column popped with at most
+  // one lane ends after it, and a column with at most two lanes ends after the take that follows.
+  function automatic logic [1:0] count_to_three(input logic [Z-1:0] bits);
+    logic [Z-1:0][1:0] count;
+    logic [2:0] sum;
+    for (int lane = 0; lane < Z; lane++) begin
+      count[lane] = {1'b0, bits[lane]};
+    end
+    for (int width = Z / 2; width >= 1; width /= 2) begin
+      for (int node = 0; node < width; node++) begin
+        sum = count[2*node] + count[2*node+1];
+        count[node] = (sum > 3'd3) ? 2'd3 : sum[1:0];
+      end
+    end
+    return count[0];
+  endfunction
+
+  logic popped_last;
+  logic held_last_next;
+
+  assign popped_last = count_to_three(fifo_q[fifo_read_q].evidence) <= 2'd1;
+  assign held_last_next = count_to_three(extract_evidence_q) <= 2'd2;
+
+  always_ff @(posedge clk) begin
+    extract_last_q <= fifo_pop ? popped_last : held_last_next;
+  end
+
   assign emit = extract_valid_q && (|group_any) && !halt;
-  assign column_finished = !extract_valid_q || !more_bits;
+  assign column_finished = !extract_valid_q || extract_last_q;
   assign fifo_pop = column_finished && fifo_count_q != '0 && active_q && !halt;
 
   always_ff @(posedge clk) begin
