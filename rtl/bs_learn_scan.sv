@@ -346,7 +346,8 @@ module bs_learn_scan
   end
 
   // OLD POSITION FILTER
-  logic [ENTRY_SLOTS-1:0] in_entry_q;
+  logic [ENTRY_SLOTS-1:0] in_entry;
+  logic                   filter_new_q;  // in no slot of the entry
   logic                   filter_valid_q;
   logic [POSITION_W-1:0]  filter_position_q;
   logic                   filter_h_q;
@@ -360,16 +361,22 @@ module bs_learn_scan
     end
   end
 
-  always_ff @(posedge clk) begin
+  // The slot matches are reduced before their flop, because the found lane decides the new list's
+  // insert, which fans out to every slot of that list.
+  always_comb begin
     for (int index = 0; index < ENTRY_SLOTS; index++) begin
-      in_entry_q[index] <= index < 32'(old_count) && old_position[index] == taken_position_q;
+      in_entry[index] = index < 32'(old_count) && old_position[index] == taken_position_q;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    filter_new_q      <= in_entry == '0;
     filter_position_q <= taken_position_q;
     filter_h_q        <= taken_hard_group_q[taken_position_q[GROUP_LANE_W-1:0]];
     filter_wrapped_q  <= taken_wrapped_q;
   end
 
-  assign found_valid = filter_valid_q && in_entry_q == '0 && !halt;
+  assign found_valid = filter_valid_q && filter_new_q && !halt;
   assign found_position = filter_position_q;
   assign found_h = filter_h_q;
   assign found_wrapped = filter_wrapped_q;
