@@ -71,8 +71,7 @@ module bs_job_scheduler (
 
   function automatic logic flags_fixed(slot_state_e state, drain_op_e op);
     case (state)
-      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_LEARNED, SLOT_COMPLETE, SLOT_FREE:
-      return 1'b1;
+      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE, SLOT_FREE: return 1'b1;
       SLOT_DRAINING: return op != DRAIN_CRC_CHECK;
       default: return 1'b0;
     endcase
@@ -111,6 +110,7 @@ module bs_job_scheduler (
   cpl_t drain_cpl;
   key_t drain_key;
   cpl_t cpl_entry;
+  logic cpl_head_complete;
   key_t defect_load_key;
   logic [GEN_W-1:0] defect_load_gen;
   logic defect_load_prefetch;
@@ -208,6 +208,7 @@ module bs_job_scheduler (
     drain_cpl = '0;
     drain_key = '0;
     cpl_entry = '0;
+    cpl_head_complete = 1'b0;
     defect_load_key = '0;
     defect_load_gen = '0;
     defect_load_prefetch = 1'b0;
@@ -234,6 +235,7 @@ module bs_job_scheduler (
       end
       if (cpl_head == SLOT_W'(slot)) begin
         cpl_entry = slot_cpl[slot];
+        cpl_head_complete = (slot_q[slot].state == SLOT_COMPLETE);
       end
       if (defect_load_slot == SLOT_W'(slot)) begin
         defect_load_key = slot_q[slot].job.key;
@@ -411,7 +413,10 @@ module bs_job_scheduler (
   assign learn_grant = (learn.start_valid && learn.start_ready) ? learn_oldest : '0;
 
   // COMPLETION PUSH
-  // Entries are pushed in the order the packets were sent, so firmware can pair them by order.
+  // A slot takes its place in the order when its packet ends, also while its learner is still to
+  // run, and the head entry is offered only once its slot is complete. A learner run therefore
+  // holds back the entries of every packet that ended after its own, so firmware can pair
+  // entries with packets by order.
   bs_fifo #(
       .WIDTH(SLOT_W),
       .DEPTH(NUM_SLOTS)
@@ -427,7 +432,7 @@ module bs_job_scheduler (
       .level    (cpl_level)
   );
 
-  assign job.cpl_valid = !cpl_empty;
+  assign job.cpl_valid = !cpl_empty && cpl_head_complete;
   assign job.cpl = cpl_entry;
   assign cpl_pop = job.cpl_valid && job.cpl_ready;
 
@@ -559,14 +564,14 @@ module bs_job_scheduler (
         SLOT_DRAINING: begin
           if (drain.done_valid && (drain.done_slot == SLOT_W'(slot))) begin
             if (slot_q[slot].drain_op != DRAIN_CRC_CHECK) begin
+              cpl_push = 1'b1;
+              cpl_push_slot = SLOT_W'(slot);
               if (learn_due(
                       slot_q[slot].job.learn, slot_q[slot].drain_op, slot_q[slot].reads
                   )) begin
                 slot_next[slot].state = SLOT_LEARN_WAIT;
               end else begin
                 slot_next[slot].state = SLOT_COMPLETE;
-                cpl_push = 1'b1;
-                cpl_push_slot = SLOT_W'(slot);
               end
             end else if (drain.done_crc_ok) begin
               slot_next[slot] = finish(slot_next[slot], STATUS_OK);
@@ -586,7 +591,7 @@ module bs_job_scheduler (
         SLOT_LEARNING: begin
           if (learn.done_valid && (learn.done_slot == SLOT_W'(slot))) begin
             slot_next[slot].learned = learn.done_learned;
-            slot_next[slot].state = SLOT_LEARNED;
+            slot_next[slot].state = SLOT_COMPLETE;
           end
         end
 
@@ -619,20 +624,15 @@ module bs_job_scheduler (
           (slot_q[slot].state != SLOT_LEARN_WAIT);
     end
 
-    // SHARED PUSHES
-    // The ready queue and the completion order take one slot a cycle. A read end or a packet end
-    // goes first, and a mask step or a learner run that meets one enters a cycle later.
+    // MASK STEP PUSH
+    // The ready queue takes one slot a cycle. A read end goes first, and a mask step that meets
+    // one enters a cycle later.
     for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
       if (mask_ready[index] && !ready_push) begin
         slot_next[index].state = SLOT_READY;
         slot_next[index].use_mask = slot_next[index].mask_built;
         ready_push = 1'b1;
         ready_push_slot = SLOT_W'(index);
-      end
-      if ((slot_next[index].state == SLOT_LEARNED) && !cpl_push) begin
-        slot_next[index].state = SLOT_COMPLETE;
-        cpl_push = 1'b1;
-        cpl_push_slot = SLOT_W'(index);
       end
     end
   end

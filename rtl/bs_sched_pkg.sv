@@ -14,11 +14,10 @@ package bs_sched_pkg;
     SLOT_DECODING    = 4'd5,
     SLOT_DRAIN_WAIT  = 4'd6,   // waiting for the formatter
     SLOT_DRAINING    = 4'd7,
-    SLOT_COMPLETE    = 4'd8,   // packet sent, completion entry not yet pushed
+    SLOT_COMPLETE    = 4'd8,   // packet sent and learner done, completion entry not yet pushed
     SLOT_MASK_WAIT   = 4'd9,   // mask step due, defect result or ready queue outstanding
     SLOT_LEARN_WAIT  = 4'd10,  // data packet sent, waiting for the learner
-    SLOT_LEARNING    = 4'd11,
-    SLOT_LEARNED     = 4'd12   // learner done, completion order taken by another slot
+    SLOT_LEARNING    = 4'd11
   } slot_state_e;
 
   typedef struct packed {

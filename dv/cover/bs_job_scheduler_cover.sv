@@ -133,7 +133,7 @@ module bs_job_scheduler_cover
   logic passed;
 
   assign passed = result_slot.state inside {SLOT_DRAIN_WAIT, SLOT_DRAINING, SLOT_LEARN_WAIT,
-      SLOT_LEARNING, SLOT_LEARNED, SLOT_COMPLETE};
+      SLOT_LEARNING, SLOT_COMPLETE};
 
   meet_mask_bad_after_pass :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -99,6 +99,7 @@ module bs_job_scheduler_checker
   logic [NUM_SLOTS-1:0] in_drain_wait;
   logic [NUM_SLOTS-1:0] in_draining;
   logic [NUM_SLOTS-1:0] in_complete;
+  logic [NUM_SLOTS-1:0] in_sent;  // packet ended, entry not yet pushed
   logic [NUM_SLOTS-1:0] in_use;
   logic [NUM_SLOTS-1:0] state_legal;
 
@@ -111,8 +112,9 @@ module bs_job_scheduler_checker
       in_drain_wait[index] = (slot[index].state == SLOT_DRAIN_WAIT);
       in_draining[index] = (slot[index].state == SLOT_DRAINING);
       in_complete[index] = (slot[index].state == SLOT_COMPLETE);
+      in_sent[index] = slot[index].state inside {SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE};
       in_use[index] = (slot[index].state != SLOT_FREE);
-      state_legal[index] = (32'(slot[index].state) <= 32'(SLOT_LEARNED));
+      state_legal[index] = (32'(slot[index].state) <= 32'(SLOT_LEARNING));
     end
   end
 
@@ -129,8 +131,8 @@ module bs_job_scheduler_checker
   else $error("ready queue holds %0d, %0d slots ready", ready_level, $countones(in_ready));
 
   completion_queue_matches :
-  assert property (32'(cpl_level) == $countones(in_complete))
-  else $error("completion order holds %0d, %0d slots complete", cpl_level, $countones(in_complete));
+  assert property (32'(cpl_level) == $countones(in_sent))
+  else $error("completion order holds %0d, %0d packets sent", cpl_level, $countones(in_sent));
 
   drain_requests_match :
   assert property (drain_pending == in_drain_wait)
@@ -512,6 +514,75 @@ module bs_job_scheduler_checker
     else $error("slot %0d completes before its learner run", index);
   end
 
+  // COMPLETION ORDER
+  // Entries leave in the order the packets ended. A slot whose learner has not finished keeps
+  // its place, so the entries of packets that ended after its own must wait behind it.
+  logic [SLOT_W-1:0] packet_order_q[NUM_SLOTS];
+  logic [ORDER_LEVEL_W-1:0] packet_count_q;
+  logic packet_end;
+  logic completion_push;
+  logic [SLOT_W-1:0] order_head;
+  cpl_t head_entry;
+
+  assign packet_end = drain_done_valid && (drain_op_q[drain_done_slot] != DRAIN_CRC_CHECK);
+  assign completion_push = cpl_valid && cpl_ready;
+  assign order_head = packet_order_q[0];
+
+  always_comb begin
+    head_entry = '0;
+    head_entry.tag = slot[order_head].job.tag;
+    head_entry.status = slot[order_head].status;
+    head_entry.step = slot[order_head].step;
+    head_entry.iterations = slot[order_head].iterations;
+    head_entry.flags.crc_failed = slot[order_head].crc_failed;
+    head_entry.flags.mask_applied = slot[order_head].use_mask;
+    head_entry.flags.defect_bad = slot[order_head].defect_bad;
+    head_entry.flags.learned = slot[order_head].learned;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      packet_count_q <= '0;
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        packet_order_q[index] <= '0;
+      end
+    end else begin
+      if (completion_push) begin
+        for (int unsigned index = 0; index + 1 < NUM_SLOTS; index++) begin
+          packet_order_q[index] <= packet_order_q[index+1];
+        end
+      end
+      if (packet_end) begin
+        packet_order_q[32'(packet_count_q)-32'(completion_push)] <= drain_done_slot;
+      end
+      packet_count_q <= packet_count_q + ORDER_LEVEL_W'(packet_end) -
+          ORDER_LEVEL_W'(completion_push);
+    end
+  end
+
+  packet_order_room :
+  assert property (packet_end |-> 32'(packet_count_q) < NUM_SLOTS)
+  else $error("packet of slot %0d ended with %0d entries owed", drain_done_slot, packet_count_q);
+
+  completion_of_oldest_packet :
+  assert property (cpl_valid |-> packet_count_q != '0 && in_complete[order_head])
+  else $error("completion offered ahead of slot %0d, whose packet ended first", order_head);
+
+  completion_entry_of_head :
+  assert property (cpl_valid |-> cpl == head_entry)
+  else $error("entry %h offered, slot %0d holds %h", $sampled(cpl), order_head, head_entry);
+
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_completion
+    complete_until_pushed :
+    assert property (in_complete[index] && !(completion_push && order_head == SLOT_W'(index)) |=>
+        in_complete[index])
+    else $error("slot %0d left the complete state without its entry pushed", index);
+  end
+
+  pushed_slot_freed :
+  assert property (completion_push |=> !in_use[$past(order_head)])
+  else $error("slot %0d still in use after its entry was pushed", $past(order_head));
+
   // PROGRESS
   decoder_never_waits :
   assert property ((in_ready != '0) |-> start_valid)
@@ -522,7 +593,7 @@ module bs_job_scheduler_checker
   else $error("a slot waits for the formatter but no command is offered");
 
   completion_offered :
-  assert property ((in_complete != '0) |-> cpl_valid)
-  else $error("a slot waits to complete but no entry is offered");
+  assert property (packet_count_q != '0 && in_complete[order_head] |-> cpl_valid)
+  else $error("slot %0d waits to complete but no entry is offered", order_head);
 
 endmodule
