@@ -430,7 +430,7 @@ A job is submitted by writing its key to ``JOB_KEY`` and then its command to ``J
 Completion entries
 ~~~~~~~~~~~~~~~~~~
 
-Each job produces exactly one completion entry, pushed after its output packet has been sent. ``CPL_HEAD`` shows the oldest entry and ``CPL_POP`` removes it. ``CPL_POP`` with the queue empty ends with ``pslverr``. While the queue holds 16 entries, a job that has sent its output packet waits in its slot, so no completion is ever dropped.
+Each job produces exactly one completion entry, pushed after its output packet has been sent. Entries are pushed in the order the output packets ended, so firmware can pair each entry with its packet. ``CPL_HEAD`` shows the oldest entry and ``CPL_POP`` removes it. ``CPL_POP`` with the queue empty ends with ``pslverr``. While the queue holds 16 entries, a job that has sent its output packet waits in its slot, so no completion is ever dropped.
 
 .. list-table::
    :header-rows: 1
@@ -612,6 +612,8 @@ Requests that meet
      - the lookup waits for the response and sees the written entry, or misses after an error response
    * - two learning jobs on one codeword
      - the learner updates the entry for one and then for the other, in the order their output packets ended
+   * - a packet that ends while the learner has yet to finish for a job whose packet ended earlier
+     - the later entry waits until the learning job's entry has been pushed after its write response
    * - a defect lookup whose job ends before its result
      - the lookup is dropped, no result is reported, and the slot's next job never sees its mask
    * - a MASK_BAD result of a job whose 3-bit decode passed while the lookup was still live

@@ -270,7 +270,7 @@ Invariants checked in every top-level test: declared success implies the output 
 
 Two more checks run in every top-level test.
 
-- An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. The monitor follows the scheduler's defect lookups, so a slot after a failed 3-bit decode becomes ready when its live lookup answers MASK_BUILT, and a mask-start read becomes ready once its read has ended and its result has arrived. The end of each test prints how many dispatches and commands were served while another slot waited, and how many formatter requests came in the same cycle as another, because only those test the order. The monitor also checks the learner's place in the completion order: entries are pushed in the order the output packets ended, and the entry of a job whose learner writes its entry is pushed only after the write response.
+- An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. The monitor follows the scheduler's defect lookups, so a slot after a failed 3-bit decode becomes ready when its live lookup answers MASK_BUILT, and a mask-start read becomes ready once its read has ended and its result has arrived. The end of each test prints how many dispatches and commands were served while another slot waited, and how many formatter requests came in the same cycle as another, because only those test the order. The monitor also checks the learner's place in the completion order: entries are pushed in the order the output packets ended, and the entry of a job whose learner writes its entry is pushed only after the write response. The scheduler's bound checker asserts the same order on the slot table in every build that contains the scheduler.
 - Statistics are compared exactly whenever the block is idle. In the job-flow tests they are also read after every finished job, and each must then lie between the model's count at the newest moment whose jobs in flight have all finished and the model's count now. ``STALL_CYCLES`` is predicted per frame from the hazard timing of the specification. A frame that starts with the decoder idle for 200 cycles runs alone and its prediction is exact. Other frames only give a lower bound.
 
 The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
