@@ -130,7 +130,7 @@ module bs_job_scheduler_formal
       in_complete[index] = (slot[index].state == SLOT_COMPLETE);
       in_use[index] = (slot[index].state != SLOT_FREE);
       in_after_packet[index] = (slot[index].state == SLOT_LEARN_WAIT) ||
-          (slot[index].state == SLOT_LEARNING) || (slot[index].state == SLOT_LEARNED) ||
+          (slot[index].state == SLOT_LEARNING) ||
           (slot[index].state == SLOT_COMPLETE);
     end
   end
@@ -306,7 +306,7 @@ module bs_job_scheduler_formal
   always_comb begin
     if (checking && GROUP == 0) begin
       for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
-        assert (32'(slot[index].state) <= 32'(SLOT_LEARNED));  // slot_states_legal
+        assert (32'(slot[index].state) <= 32'(SLOT_LEARNING));  // slot_states_legal
         // learn_before_completion
         assert (!(in_complete[index] || !in_use[index]) ||
                 (!learn_owed_q[index] && !(learn_running_q && learn_slot_q == SLOT_W'(index))));

@@ -100,6 +100,7 @@ module bs_job_scheduler_checker
   logic [NUM_SLOTS-1:0] in_drain_wait;
   logic [NUM_SLOTS-1:0] in_draining;
   logic [NUM_SLOTS-1:0] in_complete;
+  logic [NUM_SLOTS-1:0] in_sent;  // packet ended, entry not yet pushed
   logic [NUM_SLOTS-1:0] in_use;
   logic [NUM_SLOTS-1:0] state_legal;
 
@@ -112,8 +113,9 @@ module bs_job_scheduler_checker
       in_drain_wait[index] = (slot[index].state == SLOT_DRAIN_WAIT);
       in_draining[index] = (slot[index].state == SLOT_DRAINING);
       in_complete[index] = (slot[index].state == SLOT_COMPLETE);
+      in_sent[index] = slot[index].state inside {SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE};
       in_use[index] = (slot[index].state != SLOT_FREE);
-      state_legal[index] = (32'(slot[index].state) <= 32'(SLOT_LEARNED));
+      state_legal[index] = (32'(slot[index].state) <= 32'(SLOT_LEARNING));
     end
   end
 
@@ -130,8 +132,8 @@ module bs_job_scheduler_checker
   else $error("ready queue holds %0d, %0d slots ready", ready_level, $countones(in_ready));
 
   completion_queue_matches :
-  assert property (32'(cpl_level) == $countones(in_complete))
-  else $error("completion order holds %0d, %0d slots complete", cpl_level, $countones(in_complete));
+  assert property (32'(cpl_level) == $countones(in_sent))
+  else $error("completion order holds %0d, %0d packets sent", cpl_level, $countones(in_sent));
 
   drain_requests_match :
   assert property (drain_pending == in_drain_wait)
@@ -537,7 +539,7 @@ module bs_job_scheduler_checker
     ended_staying = ended_q & ~popped;
     for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
       in_after_packet[index] = (slot[index].state == SLOT_LEARN_WAIT) ||
-          (slot[index].state == SLOT_LEARNING) || (slot[index].state == SLOT_LEARNED) ||
+          (slot[index].state == SLOT_LEARNING) ||
           (slot[index].state == SLOT_COMPLETE);
     end
   end
@@ -583,8 +585,11 @@ module bs_job_scheduler_checker
   assert property ((in_drain_wait != '0) |-> cmd_valid)
   else $error("a slot waits for the formatter but no command is offered");
 
-  completion_offered :
-  assert property ((in_complete != '0) |-> cpl_valid)
-  else $error("a slot waits to complete but no entry is offered");
+  // Only the slot of the oldest packet still owed may be waiting with no entry offered.
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_completion_offered
+    completion_offered :
+    assert property (in_complete[index] && ended_q[index] && end_rank_q[index] == '0 |-> cpl_valid)
+    else $error("slot %0d waits to complete but no entry is offered", index);
+  end
 
 endmodule
