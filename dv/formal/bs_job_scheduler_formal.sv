@@ -292,6 +292,10 @@ module bs_job_scheduler_formal
     assume (32'(result_tid.slot) < NUM_SLOTS);
     if (rst_n) begin
       assume (!rx_done_valid || armed_q[rx_done_slot]);
+      // The receiver reports a read at the earliest three cycles after it is armed, so never in
+      // the cycle after the acceptance, while the table still holds the request.
+      assume (!(rx_done_valid && u_scheduler.req_accept_q &&
+                rx_done_slot == sense_req.req_tid.slot));
       assume (!dec_done_valid || decoding_q[dec_done_slot]);
       assume (!drain_done_valid || draining_q[drain_done_slot]);
       assume (!learn_done_valid || (learn_running_q && learn_done_slot == learn_slot_q));
@@ -312,7 +316,9 @@ module bs_job_scheduler_formal
                 (!learn_owed_q[index] && !(learn_running_q && learn_slot_q == SLOT_W'(index))));
       end
       assert (32'(u_scheduler.ready_level) == $countones(in_ready));  // ready_queue_matches
-      assert (32'(u_scheduler.cpl_level) == $countones(in_complete));  // completion_queue_matches
+      assert (32'(u_scheduler.cpl_level) == $countones(
+          in_after_packet
+      ));  // completion_queue_matches
       assert (u_scheduler.drain_pending == in_drain_wait);  // drain_requests_match
 
       assert (!rx.arm_valid || !armed_q[rx.arm_slot]);  // arm_only_when_idle
@@ -320,7 +326,9 @@ module bs_job_scheduler_formal
       assert (!rx.arm_valid || rx.arm_gen == GEN_W'(last_gen_q[rx.arm_slot] + 1'b1));
       assert (!dispatch || !decoding_q[dec.start_slot]);  // one_decode_per_slot
       assert (!command || !draining_q[drain.cmd_slot]);  // one_drain_per_slot
-      assert (armed_q == in_reading);  // armed_matches_table
+      // armed_matches_table
+      assert (armed_q == (in_reading | (u_scheduler.req_accept_q ?
+                                        NUM_SLOTS'(1) << sense_req.req_tid.slot : '0)));
       assert (decoding_q == in_decoding);  // decoding_matches_table
       assert (draining_q == in_draining);  // draining_matches_table
       assert (!dec.start_valid || in_ready[dec.start_slot]);  // dispatch_of_ready_slot
@@ -334,7 +342,10 @@ module bs_job_scheduler_formal
 
       assert ((in_ready == '0) || dec.start_valid);  // decoder_never_waits
       assert ((in_drain_wait == '0) || drain.cmd_valid);  // formatter_never_waits
-      assert ((in_complete == '0) || job.cpl_valid);  // completion_offered
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        // completion_offered
+        assert (!(in_complete[index] && ended_q[index] && end_rank_q[index] == '0) || job.cpl_valid);
+      end
     end
 
     if (checking && GROUP == 1) begin
