@@ -173,7 +173,7 @@ mutants-equiv:
 # Figures come from the data that make test left, so the suite is never run twice.
 coverage:
 	$(PYTHON) dv/coverage.py --data $(COVERAGE_DATA) --out $(BUILD)/coverage --tests $(TEST_LIST) \
-	  --exclusions dv/coverage_exclusions.txt --plan doc/test_plan.rst \
+	  --exclusions dv/coverage_exclusions.txt --plan doc/test_plan.rst --filelist $(TOP_LIST) \
 	  --verilator-coverage $(VERILATOR_COVERAGE)
 
 # FER

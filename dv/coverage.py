@@ -12,15 +12,34 @@ EXCLUDED_TREES = ("rtl/checkers/",)
 COVER_TREE = "dv/cover/"
 
 
-def parse_data(path):
-    """Points of a Verilator coverage file as (fields, count)."""
+def parse_data(path, errors):
+    """Points of a Verilator coverage file as (fields, count). A line that is neither a comment nor
+    a point is an error, so a changed file format cannot drop points unseen."""
     points = []
-    for raw in Path(path).read_text(errors="replace").splitlines():
-        if not raw.startswith("C '"):
+    for number, raw in enumerate(Path(path).read_text(errors="replace").splitlines(), start=1):
+        if not raw.strip() or raw.startswith("#"):
             continue
-        key, count = raw[3:].rsplit("' ", 1)
-        points.append((dict(FIELD.findall(key)), int(count)))
+        match = re.fullmatch(r"C '(.*)' (\d+)", raw)
+        if not match:
+            errors.append(f"{path}:{number}: unparsed line '{raw[:60]}'")
+            continue
+        points.append((dict(FIELD.findall(match.group(1))), int(match.group(2))))
     return points
+
+
+def expected_files(filelist, whole_files, seen=None):
+    """Files of the shipped build that hold a module and so must appear in the data."""
+    seen = set() if seen is None else seen
+    files = []
+    for raw in Path(filelist).read_text().splitlines():
+        words = raw.split("//", 1)[0].split()
+        if len(words) == 2 and words[0] == "-f" and words[1] not in seen:
+            seen.add(words[1])
+            files.extend(expected_files(words[1], whole_files, seen))
+        elif len(words) == 1 and words[0].endswith(".sv") and counted(words[0], whole_files):
+            if re.search(r"^\s*module\b", Path(words[0]).read_text(), re.M):
+                files.append(words[0])
+    return files
 
 
 def source_points(points):
@@ -122,6 +141,7 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--tests", required=True, help="test list, to name runs without data")
+    parser.add_argument("--filelist", required=True, help="file list of the shipped block")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("--minimum", type=float, default=90.0)
     args = parser.parse_args()
@@ -141,7 +161,7 @@ def main():
     missing = sorted(names - {path.stem for path in data})
     print(f"coverage data of {len(data)} runs, {len(missing)} tests of the list without data")
     for name in missing:
-        print(f"  no data: {name}")
+        errors.append(f"no data from test {name}")
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -150,7 +170,7 @@ def main():
     if subprocess.run(command).returncode != 0:
         print(f"coverage: {args.verilator_coverage} failed", file=sys.stderr)
         return 1
-    points = parse_data(merged)
+    points = parse_data(merged, errors)
 
     rows = parse_exclusions(args.exclusions, errors)
     whole_files, excluded = resolve_exclusions(rows, args.exclusions, errors)
@@ -203,6 +223,9 @@ def main():
                   f"{total[2]:>5}/{total[3]:<5} {branch_figure:5.1f}%")
     if not table:
         errors.append("no RTL file in the coverage data")
+    for file in expected_files(args.filelist, whole_files):
+        if file not in lines and file not in branches:
+            errors.append(f"{file} is in the shipped build but not in the coverage data")
     if line_figure < args.minimum:
         errors.append(f"line coverage {line_figure:.1f}% is below {args.minimum:.0f}%")
     if branch_figure < args.minimum:
