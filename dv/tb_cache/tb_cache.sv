@@ -702,6 +702,7 @@ module tb_cache;
       "error": test_error();
       "full64": test_full64();
       "stale": test_stale();
+      "stale_sweep": test_stale_sweep();
       "sizes": test_sizes();
       "learn": test_learn();
       "race": test_race();

@@ -363,6 +363,60 @@ task automatic test_stale();
   check_statistics(0, 0);
 endtask
 
+// STALE SWEEP
+// Expander states by their codes in the RTL's enum
+localparam logic [2:0] EXPANDER_LOAD = 3'd1;
+localparam logic [2:0] EXPANDER_FLUSH = 3'd3;
+
+int unsigned stale_in_stage = 0;
+int unsigned stale_in_load = 0;
+int unsigned stale_in_flush = 0;
+
+always @(posedge clk) begin
+  if (rst_n && u_dut.u_tags.stage_valid_q && u_dut.u_tags.stage_stale) stale_in_stage++;
+  if (rst_n && u_dut.u_expander.stale_q && u_dut.u_expander.state_q == EXPANDER_LOAD)
+    stale_in_load++;
+  if (rst_n && !u_dut.u_expander.live && u_dut.u_expander.state_q == EXPANDER_FLUSH)
+    stale_in_flush++;
+end
+
+// The slot leaves one cycle later on every pass, from before its lookup is taken to after its
+// result, so the lookup goes stale in the tag stage and in each state of the expander.
+task automatic test_stale_sweep();
+  int unsigned keys[$];
+  int unsigned sent;
+  int unsigned writes;
+  for (int index = 0; index < 2; index++) begin
+    keys.push_back(key_in_set(index, keys));
+    store(keys[index], promoted_entry(keys[index], 40));
+  end
+  stale_test = 1'b1;
+  for (int delay = 0; delay < 240; delay++) begin
+    sent = lookups_sent;
+    lookup(1, keys[delay%2]);
+    while (!(lookups_sent != sent)) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    // Leave between edges, because a result taken at the same edge was still delivered live.
+    @(negedge clk);
+    leave_slot(1);
+    @(posedge clk);
+    writes = plane_writes[1];
+    wait_quiet();
+    repeat (300) @(posedge clk);
+    if (plane_writes[1] != writes)
+      fail($sformatf("M plane written after the slot left, %0d cycles after the lookup", delay));
+  end
+
+  // Live again
+  stale_test = 1'b0;
+  lookup(1, keys[0]);
+  lookup(1, keys[1]);
+  wait_results();
+  if (stale_in_stage == 0) fail("no lookup went stale in the tag stage");
+  if (stale_in_load == 0) fail("no lookup went stale while its entry loaded");
+  if (stale_in_flush == 0) fail("no lookup went stale in the expander's last cycle");
+endtask
+
 // TABLE SIZES
 task automatic test_sizes();
   for (int size = 0; size <= 22; size++) begin
