@@ -288,7 +288,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-The figures of the last run are those of the unit testbenches alone (``tb_ram``, ``tb_cache``, ``tb_decoder`` and ``tb_learner``, 53 runs), because the instrumented build of ``tb_top`` did not finish within the session on a loaded machine. Over the 24 RTL files that these testbenches contain, ``make coverage`` counted 830 of 830 lines and 665 of 667 branches (99.7%). The two open arms are the mask expander's ends for a lookup that went stale during its load and during its flush, which no unit test reaches. The register file, the scheduler, the receiver, the slot buffer, the formatter and the block top have no figure yet. Of the 23 cover points bound into those units, 18 were hit. The tag stage's stale lookup, the prefetch during a write-back, the lookup in the cycle its fill ends, the lookup of the held line and the expander's stale drop were not, and the 37 points of the top-level units have not been counted.
+``make coverage`` is not yet part of CI, because the whole list has not yet run with coverage. The instrumented build of ``tb_top`` did not finish on a loaded machine, so the figures we have are those of the unit testbenches alone (``tb_ram``, ``tb_cache``, ``tb_decoder`` and ``tb_learner``, about 70 runs, a partial run of the list). Over the 24 RTL files that these testbenches contain, ``dv/coverage.py`` counted 836 of 836 lines and 662 of 665 branches (99.5%). The open arms are the mapper's arm at line 44, whose decoder tests had not finished, and the mask expander's ends for a lookup that went stale during its load and during its flush, at which ``cache_stale_sweep`` is aimed. The register file, the scheduler, the receiver, the slot buffer, the formatter and the block top have no figure yet. Of the cover points of those units, 17 were hit. The tag stage's stale lookup, the prefetch during a write-back, the lookup of the held line, the expander's stale drop and the two limit cases of termination were not, and the 37 points of the top-level units have not been counted. Because every test of the list must leave data, ``make coverage`` fails on such a partial run.
 
 Cover points
 ------------
