@@ -6,48 +6,52 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- Whole-block timing, after two attempts: synthesis of ``bs_ldpc_top`` at 480 MHz at the slow corner (``make synth SYNTH_TOP=bs_ldpc_top``) gives a worst setup slack of -210 ps and a total negative slack of -13.7 ns before layout. The worst path runs from the input port ``sense_req_ready``, whose late input delay is now a quarter of the period, through the scheduler's slot transitions into its completion-order FIFO. The first attempt with the cache and the learner in gave -356 ps in the defect-map cache's tag stage. The second moved the tag compares a stage earlier and writes tags and line state a cycle late with bypasses, which brought the tag stage to about -33 ps in the run that measured it. Figures move by tens of picoseconds between runs. The next steps are to take ``sense_req_ready`` out of the slot transitions (register the accept and apply it a cycle later) and to take the pending-write view out of the cache's pin and victim choice.
+- Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``), after two attempts, has no routed result. The first attempt, with the ports timed on ``clk``, was stopped after the clock tree: latency 240 to 501 ps and 261 ps of skew put about 60,000 endpoints into hold repair, which stopped at its cap of 55,556 buffers, and the worst setup slack fell from +289 to -24 ps. The second, with the ports on ``clk_ports`` and the hold hook, was stopped in global placement after 20 minutes on a shared machine. Synthesis of this build gives 252,092 cells and 33 macros. There is no DRC count, no slack after routing and no equivalence proof of the top's routed netlist.
+- Coverage (``make coverage``) has no figure for the top-level units. The instrumented Verilator build of ``tb_top`` did not finish on a loaded machine, so the register file, scheduler, receiver, slot buffer, formatter and top, and their 37 cover points, are uncounted, and the target is not yet in CI. The unit testbenches alone give 836 of 836 lines and 662 of 665 branches over their 24 files, with 17 of their cover points hit.
 
-Failing tests
--------------
+Failing tests and proofs
+------------------------
 
-- ``learn_parity_columns`` (xfail in Verilator only): in Verilator the fifth job's decode fails on the simulator's own random stream, and the block and the model agree that it is uncorrectable, so the test's own condition that every job of the page decodes does not hold at its error rate. It passes in the simulator. Its stimulus must be retuned so that the condition holds whatever the random stream.
+- ``dec_flip`` (xfail): with check-node magnitudes of 7 its search finds no frame whose pass after the ending pass flips a hard decision, in 4,000 seeds of 2-bit reads at 0.5 to 0.7 % errors, and an offline search of about 700 3-bit frames near the threshold found none either. The rule that drops the X writes of later passes (DR2) has no test until such frames are found. The syndrome check of every success in the decoder and top-level testbenches still holds X to the checked word.
+- ``make formal``, proof ``job_scheduler-lookup`` (listed as a known failure): a lookup loaded onto the defect port in the cycle its job completes is accepted after the slot's next job has started, so two lookups of one slot are outstanding. The cache drops the stale one by its generation, so no wrong mask is built, but the checkers' ``one_lookup_per_slot`` and ``one_lookup_a_slot`` do not hold in that case. No simulation test reaches it.
 
 Features not yet built
 ----------------------
 
-- The make targets formal and pnr are not built and fail when called. Layout has not been run.
-- Coverage runs (``make coverage``) but is not part of CI, and it was not run on this design. Its last run, before the defect-map cache and the learner, gave 74.9% of lines and 77.4% of branches, counted over the testbench and models as well, against the required 90% of the RTL.
+- Not proved formally: the learner's lists (no position twice, at most 64 slots) and that it writes an entry only inside a run, the decoder's end of a frame at its iteration limit, the bound on a lookup's answer once DRAM responds, and the cache's write-backs (the learner port is idle in the cache proof). The receiver and cache proofs are bounded at 10 cycles, and two cache assertions (``read_id_free``, ``line_not_in_flight``) cannot fail within that bound.
 
 Verification weaknesses
 -----------------------
 
-- The directed tests T1 to T6 of the protocol model note have top-level tests (``defect_generation_wrap``, ``defect_reset``, ``defect_prefetch_no_wait``, ``defect_learner_bad_fill``, ``defect_fill_vs_hits``, ``defect_stale_lookup``). T7 to T12, the joins of fills and write-backs, the failed write-back with joined owners and the commit against a waiting owner, have no top-level test. The cache testbench covers joins of fills and write-backs (``cache_pending``, ``cache_race``, ``cache_wb_error``, ``cache_wb_pinned``).
-- A learner commit through an entry that two keys share (DM1 of the design review) has no directed test.
-- The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model has one slot and never replaces a line, so a line left unpinned for waiting owners is found only by the pipeline model. Liveness is checked as reachability, not as freedom from starvation.
-- Hit and miss counts depend on cache timing, so ``DEFECT_HITS`` is checked only within bounds, and exactly only in ``defect_hit``. A prefetch that the block drops when it should not is caught only through the read counts of the directed tests.
-- The timing cases of the cache (a prefetch dropped for a pinned set, a fill ending during a run of hits, a result in the cycle its job ends, a learner lookup racing a prefetch into its set in ``learn_set_race``) are reached by choice of latencies, not forced at the cycle.
-- ``defect_eight_reads`` fills the eight miss-status registers with prefetches only, not with a mix of prefetches and lookups.
-- In ``learn_two_jobs`` the learner's commits keep the promoted set, so an expander that mixed old and new slots with the same promoted positions would pass.
-- The cache's tag stage now works on compares made a stage earlier and patched with the events of the previous and the current cycle. The cache tests pass, but a deliberately broken tag-match patch still passed the random, miss, full and in-flight tests, so not every bypass is exercised.
-- The cache testbench and its transaction model, and the learner testbench and its model, were each written by the unit's designer. The top-level defect and learner models were written apart from the RTL, but from the same specification text, so a rule misread the same way everywhere would pass.
-- The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one. No test makes two slots ask the formatter in the same cycle, so the lowest-slot rule is unchecked. The monitor does not check the learner's order.
-- ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Back-to-back frames give only a lower bound. The team's matrix stalls the decoder only at a frame switch after an early end, so only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
-- The register meetings are forced at the exact cycle by the five ``regs_meet_*`` tests. The matrix-write rows and the defect-map rows of the interface note's table of requests that meet are not, and a locked write meeting a job start is tested only as a locked write right after a submit.
-- Statistic saturation is tested by preloading the counters inside the register block. ``CRC_FAILS`` and the defect and learner counters see no event in that test.
-- ``dec_flip`` searches its frames when it runs, over 2-bit reads with the default tables and offset 0 only.
-- Mutant M021 (a reset value in the receiver) is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, because eqy's partition that holds it did not finish in ten minutes. Its control is refuted on the miter's internal assertion, not at an output port. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded, so they hold from the first reset on.
+- The tests added or changed by the latest work on the top-level testbench (the join, statistics and order tests, ``learn_parity_columns``, the reduced-size tests and the syndrome check) were written and first run in the simulator. Their first Verilator runs are those of ``make test`` in CI.
+- ``defect_fill_end_lookup`` and ``defect_commit_waits_owner`` place the last R beat by a sweep of release times, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
+- In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
+- The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model never replaces a line, and liveness is checked as reachability, not as freedom from starvation. The models were not checked again after the abandon was made to release the learner's pin in its own cycle.
+- ``DEFECT_HITS`` is checked exactly only where jobs run alone (``defect_hit``, ``flow_stats_saturate``, ``defect_fill_end_lookup``) and within bounds elsewhere, because hit and miss counts depend on cache timing.
+- The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one.
+- ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
+- The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
+- ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
+- The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
+- Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. The result of ``make gate-sim`` comes from a netlist synthesized before the latest scheduler, cache and learner changes.
+- Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
+- The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
 
 Design weaknesses
 -----------------
 
-- At the FER operating point the decoder ends 6 of 1,000 frames (seeds 7001 and 7002 alike) with success on a codeword other than the one sent, where the floating-point rules of the study end none so. The mask-assisted sweep shows such frames even at low wear (3 of 100 at w = 3.25). The CRC-32 check catches every one and the job moves to its next step, so no wrong data is sent, but the cause in the fixed-point arithmetic has not been found.
-- Only the TLC middle-page 3-bit table was measured under the companded channel entry. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run.
+- The clipping bound of the decoder arithmetic holds for columns of weight 4 or less, and the matrix checks accept a column in five layers, for which a clipped APP can again hold a channel share against its sign (AR4).
+- Only the TLC middle-page 3-bit table was measured by ``make fer``. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run, and none was measured again under the check-node limit of 7.
 - A corrupted defect entry is dropped on every lookup and every learner run abandons it, so its codeword never gets a mask again, and a flipped valid bit makes an entry silently absent (DM9).
 - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked (DM10).
-- The cache's stages judge a slot's live bit on the previous cycle, so a lookup that has just gone stale can still count a hit or a miss, or issue a read, in its last cycle. The expander judges its writes on the current cycle.
+- The cache's stages judge a slot's live bit on the previous cycle, so a lookup that has just gone stale can still count a hit or a miss, or issue a read, in its last cycle.
 - The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, serves waiting lookups lowest slot first rather than oldest first, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
-- The learner holds its lists in about 7,000 flops, and the merge shift fans out to about 2,700 of them. It assumes Z = 256 when it forms positions, so a reduced-Z build for layout or formal does not serve the learner.
-- The ready queue and the completion order take one slot a cycle. A mask step that becomes ready in the cycle a read ends, or a learner run that ends in the cycle a packet ends, enters a cycle later.
+- The learner holds its lists in about 7,000 flops, and the merge shift fans out to about 2,700 of them.
+- The sense port offers at most one request every two cycles, because the acceptance reaches the slot table a cycle late. A read takes 288 beats or more, so this costs no throughput.
+- The ready queue takes one slot a cycle, so a mask step that becomes ready in the cycle a read ends enters a cycle later.
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
+- Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
+- Synthesis leaves the whole block only a few picoseconds of margin in its own estimate of layout, on the formatter's CRC path, so the full-size block may miss 480 MHz after layout.
+- The port delays are given against the virtual clock ``clk_ports``, which the layout aligns with the clock tree. The slot buffer alone then needs about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap.
+- ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

@@ -47,22 +47,28 @@ The list of what is missing or failing is in [doc/known_issues.rst](doc/known_is
 - [doc/design_review.rst](doc/design_review.rst): faults found in the plan and the tests that cover them
 - [doc/protocol_model.rst](doc/protocol_model.rst): the model checks of the defect-map cache protocol
 - [doc/channel_model.rst](doc/channel_model.rst): the channel model, the FER studies and the operating points
-- [doc/test_plan.rst](doc/test_plan.rst): testbenches, tests and their purposes
+- [doc/test_plan.rst](doc/test_plan.rst): testbenches, tests, cover points, formal proofs and their purposes
+- [doc/layout.rst](doc/layout.rst): the layout builds, their checks and the port timing
 - [doc/known_issues.rst](doc/known_issues.rst)
 - [sw/bs_ldpc_regs.h](sw/bs_ldpc_regs.h): register header for firmware
 
 ## Build and test
 
-The test command is `make lint elab test mutants mutants-equiv`. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
+The test command is `make lint elab test formal mutants mutants-equiv`. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
 
 | target | what it does |
 | --- | --- |
 | `make lint` | Verilator and slang lint of every shipped file list, Verible format check |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
-| `make test` | every unit and top-level test in the simulator and in Verilator |
+| `make test` | every unit and top-level test in the simulator and in Verilator, the Verilator builds instrumented for coverage |
+| `make formal` | the formal proofs of [doc/test_plan.rst](doc/test_plan.rst) at small sizes |
 | `make mutants` | the mutation table, each fault applied to a copy and run against its test |
 | `make mutants-equiv` | the equivalence proofs of the mutants that no test can kill |
+| `make coverage` | line, branch and cover-point figures from the data of `make test` (not in CI yet, see the known issues) |
+| `make patch-faults` | deliberate test bugs in the defect-map cache's tag-stage bypasses, each against its test (not in CI) |
 | `make synth` | synthesis for ASAP7 at the slow corner (not in CI) |
+| `make pnr` | synthesis, layout at both corners, layout checks and equivalence proofs of each layout build, then `make gate-sim` (not in CI), see [doc/layout.rst](doc/layout.rst) |
+| `make gate-sim` | the synthesized netlist of the whole block at Z = 16 in the simulator: the smoke test and a reset from unknown state (not in CI) |
 | `make fer` | the FER target run (not in CI, about 10 minutes) |
 | `make model` | model checks of the defect-map cache protocol with rumur (not in CI), see [doc/protocol_model.rst](doc/protocol_model.rst) |
 | `make mask-fer` | the mask-assisted FER target through the whole block (not in CI, about 10 minutes on three cores) |
@@ -76,10 +82,13 @@ Each figure names the make target that measured it. The targets are the customer
 | --- | --- | --- | --- |
 | decoder cycles a codeword at 10 iterations, early termination off, back to back | at most 6,547 (300 MB/s) | 5,760, no hazard stall (341 MB/s) | `make test` (`dec_throughput`) |
 | block cycles a codeword, hard jobs back to back, same settings | at most 6,547 | 5,760 | `make test` (`throughput_top`) |
-| frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 71 against 63, 1.13 times | `make fer` |
-| frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 71 against 371 at w = 3.45, 0.19 times | `make mask-fer` |
+| frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 59 against 63, 0.94 times, no success on another word | `make fer` |
+| frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 60 against 363 at w = 3.45, 0.17 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
-| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | -210 ps (missed after two attempts, from the input port `sense_req_ready` into the scheduler), 329,234 cells, 140 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
-| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +193 ps, 207,388 cells, 104 macros | `make synth` |
+| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +27 ps, no negative slack, 316,207 cells, 149 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
+| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +242 ps, 194,377 cells, 113 macros | `make synth` |
+| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +407 / +37 ps, BC +818 / +2 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
+| whole block at Z = 16 after layout | at least 0 ps, clean, proved | not finished (missed after two attempts, see the known issues) | `make pnr` (build `top_z16`) |
+| synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass | `make gate-sim` |
 
-The channel model note gives the FER study and the arithmetic it chose. The whole-block timing miss is listed in the known issues. Layout (`make pnr`) has not been run.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. Coverage is measured so far on the unit testbenches only, and one formal proof finds a design fault. Both are listed in the known issues.
