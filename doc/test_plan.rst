@@ -542,7 +542,7 @@ Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/pa
 Formal proofs
 -------------
 
-``make formal`` runs the harnesses of ``dv/formal`` with Yosys and sby at the sizes below. A harness drives its unit from free inputs and assumes only what the neighbouring units and the interface guarantee, most of it stated as checker assertions on those units, together with a locked configuration and the reductions named in the table. It states every property as an immediate assertion that names the concurrent assertion it mirrors. The checker of ``bs_sched_order`` is proved as it stands, because its assertions are single expressions. A proof passes only on sby's PASS. A counterexample, an undecided induction or the time-out (``FORMAL_TIMEOUT``, 1,800 s) fails the target after every proof has run.
+``make formal`` runs the harnesses of ``dv/formal`` with Yosys and sby at the sizes below. A harness drives its unit from free inputs and assumes only what the neighbouring units and the interface guarantee, most of it stated as checker assertions on those units, together with a locked configuration and the reductions named in the table. It states every property as an immediate assertion that names the concurrent assertion it mirrors. The checker of ``bs_sched_order`` is proved as it stands, because its assertions are single expressions. A proof passes only on sby's PASS. A counterexample, an undecided induction or the time-out (``FORMAL_TIMEOUT``, 1,800 s) fails the target after every proof has run. A proof that finds a fault in the design stays in and is named in ``FORMAL_XFAIL`` with its known issue. It must then end in a counterexample, and any other end fails the target.
 
 Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs are BMC runs and show that no violation exists within the stated number of cycles after reset.
 
@@ -579,12 +579,12 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - ``bs_job_scheduler``, 3 slots
      - bounded, 16 cycles
      - ``one_lookup_per_slot``
-     - fails at cycle 12, see the known issues
+     - fails at cycle 12, a known failure, see the known issues
    * - completion entries in the order the packets ended
      - ``bs_job_scheduler``, 3 slots
      - bounded, 20 cycles
      - ``completion_of_packet``, ``completion_in_packet_order``
-     - fails at cycle 18, see the known issues
+     - passes
    * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), and its timer stays in range
      - ``bs_sense_rx``, Z = 128, ``SENSE_TIMEOUT`` 1 to 3
      - bounded, 10 cycles
