@@ -7,7 +7,7 @@ Missed targets
 --------------
 
 - Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``), after two attempts, has no routed result. The first attempt, with the ports timed on ``clk``, was stopped after the clock tree: latency 240 to 501 ps and 261 ps of skew put about 60,000 endpoints into hold repair, which stopped at its cap of 55,556 buffers, and the worst setup slack fell from +289 to -24 ps. The second, with the ports on ``clk_ports`` and the hold hook, was stopped in global placement after 20 minutes on a shared machine. Synthesis of this build gives 252,092 cells and 33 macros. There is no DRC count, no slack after routing and no equivalence proof of the top's routed netlist.
-- Coverage (``make coverage``) has no figure for the top-level units. The instrumented Verilator build of ``tb_top`` did not finish on a loaded machine, so the register file, scheduler, receiver, slot buffer, formatter and top, and their 37 cover points, are uncounted, and the target is not yet in CI. The unit testbenches alone give 836 of 836 lines and 662 of 665 branches over their 24 files, with 17 of their cover points hit.
+- Coverage (``make coverage``) is not yet in CI, because two cover points of the test plan are not hit: ``meet_learn_same_codeword`` (a learner run and a job of the same codeword meeting in the scheduler) and ``meet_lookup_held_line`` (a lookup of a line the learner holds). The figures are met: over the RTL, the Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches with 56 of 60 cover points, and 98.9% of branches with 58 of 60 once ``cache_stale_sweep`` had run as well.
 
 Failing tests and proofs
 ------------------------

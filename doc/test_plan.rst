@@ -288,7 +288,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` is not yet part of CI, because the whole list has not yet run with coverage. The instrumented build of ``tb_top`` did not finish on a loaded machine, so the figures we have are those of the unit testbenches alone (``tb_ram``, ``tb_cache``, ``tb_decoder`` and ``tb_learner``, about 70 runs, a partial run of the list). Over the 24 RTL files that these testbenches contain, ``dv/coverage.py`` counted 836 of 836 lines and 662 of 665 branches (99.5%). The open arms are the mapper's arm at line 44, whose decoder tests had not finished, and the mask expander's ends for a lookup that went stale during its load and during its flush, at which ``cache_stale_sweep`` is aimed. The register file, the scheduler, the receiver, the slot buffer, the formatter and the block top have no figure yet. Of the cover points of those units, 17 were hit. The tag stage's stale lookup, the prefetch during a write-back, the lookup of the held line, the expander's stale drop and the two limit cases of termination were not, and the 37 points of the top-level units have not been counted. Because every test of the list must leave data, ``make coverage`` fails on such a partial run.
+``make coverage`` is not yet part of CI, because two cover points are not hit. The Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit, and with the data of ``cache_stale_sweep`` added, which was written after that run, 98.9% of branches and 58 of 60 points. The file with the lowest line figure is ``bs_crc32_128.sv`` (11 of 33, its update-matrix functions), and the lowest branch figure is that of the scheduler (89 of 99). The points not hit are ``meet_learn_same_codeword`` and ``meet_lookup_held_line``.
 
 Cover points
 ------------

@@ -89,6 +89,7 @@ Each figure names the make target that measured it. The targets are the customer
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +242 ps, 194,377 cells, 113 macros | `make synth` |
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +407 / +37 ps, BC +818 / +2 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
 | whole block at Z = 16 after layout | at least 0 ps, clean, proved | not finished (missed after two attempts, see the known issues) | `make pnr` (build `top_z16`) |
+| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 97.9% and 98.9%, 58 of 60 cover points (missed, see the known issues) | `make test` then `make coverage` |
 | synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass | `make gate-sim` |
 
-The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. Coverage is measured so far on the unit testbenches only, and one formal proof finds a design fault. Both are listed in the known issues.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. Two cover points are not yet hit, so coverage is not in CI, and one formal proof finds a design fault. Both are listed in the known issues.
