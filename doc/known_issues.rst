@@ -23,7 +23,6 @@ Features not yet built
 Verification weaknesses
 -----------------------
 
-- The tests added or changed by the latest work on the top-level testbench (the join, statistics and order tests, ``learn_parity_columns``, the reduced-size tests and the syndrome check) were written and first run in the simulator. Their first Verilator runs are those of ``make test`` in CI.
 - ``defect_fill_end_lookup`` and ``defect_commit_waits_owner`` place the last R beat by a sweep of release times, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
 - The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model never replaces a line, and liveness is checked as reachability, not as freedom from starvation. The models were not checked again after the abandon was made to release the learner's pin in its own cycle.
