@@ -46,7 +46,7 @@ Decoder tests
    * - ``dec_positions``
      - back-to-back frames that end at each of the 16 layer positions, with a cycle watchdog (DR1)
    * - ``dec_flip``
-     - a flip in the layer pass after the ending pass (DR2), on frames that a bounded search with the model finds when the test runs
+     - a flip in the layer pass after the ending pass (DR2), on four frames of the team's base matrix with every shift zero (``dv/tests/cases/flip_frames.hex``, written by ``dv/fer/flip_frames.py``), each run once with a frame waiting behind it and once alone. The model must show the flip, and X must equal the model's word at the ending pass.
    * - ``dec_hazard``
      - a schedule reordered so that consecutive layers share columns, forcing scoreboard stalls
    * - ``dec_full_limit``

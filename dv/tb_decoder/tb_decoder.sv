@@ -608,74 +608,90 @@ module tb_decoder;
     load_matrix(team_image);
   endtask
 
-  // Frames whose pass after the terminating one flips a hard decision. Such frames are rare, so
-  // the test first searches generator seeds on the all-zero word with the model, which keeps the
-  // frames right for the loaded matrix and the model's arithmetic. Each seed draws the error rate
-  // and then the planes of a 2-bit read. The offset is 0 and the tables are the defaults, where
-  // min-sum overshoots. A screening run of the fixed-point model near 0.6 % errors gave such a
-  // flip in about one frame of twenty.
-  localparam int unsigned FLIP_FRAMES = 3;
-  localparam int unsigned FLIP_FIRST_SEED = 1;
-  localparam int unsigned FLIP_SEEDS = 400;  // bound of the search, +FLIP_SEEDS= overrides it
-  localparam int unsigned FLIP_RATE_LOW = 5000;  // ppm
-  localparam int unsigned FLIP_RATE_HIGH = 7000;
+  // Frames whose pass after the ending pass would flip a hard decision, so the X writes of the
+  // passes still in flight must be dropped. Random noise on the team's matrix does not reach the
+  // case, so the frames come from a search on the team's base matrix with every shift zero, where
+  // each lane decodes on its own. Each frame is run once with a follower waiting behind it and
+  // once alone.
+  localparam int unsigned FLIP_FRAMES = 4;
 
-  function automatic tb_frame flip_case(int unsigned seed);
-    tb_frame frame;
-    tb_rng   frame_rng;
-    frame_rng = new(seed);
-    frame = new_frame($sformatf("flip after end, seed %0d", seed), READ_SOFT2, PAGE_LOWER, 1'b0, 30);
-    pick_codeword(frame, 1);
-    frame.channel(frame_rng, frame_rng.range(FLIP_RATE_LOW, FLIP_RATE_HIGH));
-    return frame;
+  function automatic void zero_shifts(matrix_entry_t image[$], ref matrix_entry_t result[$]);
+    result = image;
+    foreach (result[e]) result[e].shift = '0;
   endfunction
 
   task automatic test_flip_after_end();
-    int unsigned found[$];
-    int unsigned tried;
-    int unsigned bound;
-    tb_frame     frame;
+    string         frames_path = "dv/tests/cases/flip_frames.hex";
+    string         tables_path = "dv/tests/cases/flip_tables.hex";
+    matrix_entry_t image[$];
+    llr_tables_t   tables;
+    tb_frame       cases[$];
+    tb_frame       frame;
+    tb_frame       follower;
+    int            handle;
+    bit            complete;
 
-    if (!$value$plusargs("FLIP_SEEDS=%d", bound)) bound = FLIP_SEEDS;
-
-    // search on the model alone, the DUT stays idle
-    configure(0, 1'b1, bs_dec_model::default_tables());
-    model.keep_decisions = 1'b0;
-    tried = 0;
-    for (int unsigned seed = FLIP_FIRST_SEED; seed < FLIP_FIRST_SEED + bound; seed++) begin
-      if (found.size() == FLIP_FRAMES) break;
-      frame = flip_case(seed);
-      frame.evaluate(model);
-      tried++;
-      if (frame.success && frame.early && frame.next_pass_flip) found.push_back(seed);
-    end
-    model.keep_decisions = 1'b1;
-    $display("flip search: %0d of %0d seeds from %0d give a flip after the end", found.size(),
-             tried, FLIP_FIRST_SEED);
-    if (found.size() < FLIP_FRAMES) begin
-      fail($sformatf(
-           "flip search found %0d of %0d frames in seeds %0d to %0d",
-           found.size(),
-           FLIP_FRAMES,
-           FLIP_FIRST_SEED,
-           FLIP_FIRST_SEED + bound - 1
-           ));
+    if (!read_tables(tables_path, tables)) begin
+      fail({"cannot read the LLR tables ", tables_path});
       return;
     end
+    handle = $fopen(frames_path, "r");
+    if (handle == 0) begin
+      fail({"cannot open ", frames_path});
+      return;
+    end
+    forever begin
+      frame = new_frame("flip after end", READ_SOFT3, any_page(), 1'b1, 20);
+      if (!read_plane(handle, frame.h)) break;
+      complete = read_plane(handle, frame.s1);
+      complete = complete && read_plane(handle, frame.s2);
+      complete = complete && read_plane(handle, frame.m);
+      if (!complete) begin
+        fail($sformatf("%s ends inside frame %0d", frames_path, cases.size()));
+        break;
+      end
+      frame.constant_codeword(1'b0);
+      cases.push_back(frame);
+    end
+    $fclose(handle);
+    if (cases.size() != FLIP_FRAMES)
+      fail($sformatf("%s holds %0d frames, %0d expected", frames_path, cases.size(), FLIP_FRAMES));
 
-    foreach (found[i]) begin
-      frame = flip_case(found[i]);
-      frame.want_success  = 1'b1;
-      frame.want_codeword = 1'b1;
-      submit(frame);
-      $display("%s: ends at pass %0d, the next pass flips %0d bits", frame.describe(),
-               frame.end_pass, model.next_pass_flips);
-      if (!(frame.success && frame.early && frame.next_pass_flip))
-        fail($sformatf(
-             "%s: the frame found by the search gives no flip after the end", frame.describe()));
-      submit(channel_frame("follower", any_mode(), PAGE_LOWER, 20, 3000));
+    zero_shifts(team_image, image);
+    load_matrix(image);
+    configure(1, 1'b1, tables);
+    dispatch_gaps = 1'b0;
+    reuse_delay   = 0;
+    for (int round = 0; round < 2; round++) begin
+      foreach (cases[i]) begin
+        frame = new_frame(cases[i].label, READ_SOFT3, any_page(), 1'b1, 20);
+        frame.h = cases[i].h;
+        frame.s1 = cases[i].s1;
+        frame.s2 = cases[i].s2;
+        frame.m = cases[i].m;
+        frame.codeword = cases[i].codeword;
+        frame.want_success  = 1'b1;
+        frame.want_codeword = 1'b1;
+        frame.evaluate(model);
+        $display("%s: ends at pass %0d, the next pass flips %0d decisions", frame.describe(),
+                 frame.end_pass, model.next_pass_flips);
+        if (!(frame.success && frame.early && frame.next_pass_flip))
+          fail({frame.describe(), ": the model shows no flip in the pass after the end"});
+        submit(frame, 1'b1);
+        if (round == 0) begin
+          // Pool words are codewords of the team's matrix only, so the follower carries the
+          // all-zero word. It has no errors, because lanes of this matrix fail at 1,000 ppm.
+          follower = channel_frame("follower", any_mode(), any_page(), 20, 0, 1);
+          follower.want_success  = 1'b1;
+          follower.want_codeword = 1'b1;
+          submit(follower);
+        end else begin
+          wait_idle();
+        end
+      end
     end
     check_statistics();
+    load_matrix(team_image);
   endtask
 
   // Error-free and low-error frames run to the limit without early termination, all of
