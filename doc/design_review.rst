@@ -21,7 +21,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A layer closes the termination window, but the next layer's first edges write X before the pipelined flip reduction reports. A flip there makes X differ from the checked word.
      - medium
      - X writes trail APP writes by the decision latency, and queued X writes of later layers are dropped.
-     - decoder test ``dec_flip``, and the syndrome check on every declared success in the decoder testbench
+     - decoder test ``dec_flip``, on frames of the team's base matrix with every shift zero, and the syndrome check on every declared success in the decoder testbench
    * - DR3
      - A job whose first step is mask-assisted gets a slot that still holds another codeword's planes and decodes them under its own tag.
      - high
