@@ -13,6 +13,7 @@ package bs_pkg;
   localparam int unsigned MAX_EDGES = 640;
   localparam int unsigned MIN_LAYER_EDGES = 8;
   localparam int unsigned MAX_LAYER_EDGES = 48;
+  localparam int unsigned MAX_COLUMN_WEIGHT = 4;  // layers a column may appear in
   localparam int unsigned CODE_BITS = NUM_COLS * Z;
   localparam int unsigned INFO_BITS = INFO_COLS * Z;
 

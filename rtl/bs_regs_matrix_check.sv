@@ -21,10 +21,12 @@ module bs_regs_matrix_check (
   localparam logic [ERROR_W-1:0] ERROR_COLUMN_RANGE = 4'd3;
   localparam logic [ERROR_W-1:0] ERROR_COLUMN_TWICE = 4'd4;
   localparam logic [ERROR_W-1:0] ERROR_COLUMN_UNUSED = 4'd5;
+  localparam logic [ERROR_W-1:0] ERROR_COLUMN_WEIGHT = 4'd6;
 
   localparam int unsigned LAYER_COUNT_W = LAYER_W + 1;
   localparam int unsigned LAYER_EDGES_W = EDGE_POS_W;
   localparam logic [LAYER_EDGES_W-1:0] LAYER_EDGES_CAP = LAYER_EDGES_W'(MAX_LAYER_EDGES + 1);
+  localparam int unsigned WEIGHT_W = $clog2(MAX_COLUMN_WEIGHT + 1);
 
   // ISSUE
   logic issuing_q;
@@ -85,12 +87,15 @@ module bs_regs_matrix_check (
   logic [LAYER_EDGES_W-1:0] layer_edges_q;
   logic [NUM_COLS-1:0] seen_in_layer_q;
   logic [NUM_COLS-1:0] seen_at_all_q;
+  logic [WEIGHT_W-1:0] column_weight_q[NUM_COLS];
+  logic [NUM_COLS-1:0] column_heavy_q;
   logic [ERROR_W-1:0] first_error_q;
   logic [EDGE_W-1:0] edges_q;
 
   logic scan_entry;
   logic column_in_range;
   logic [NUM_COLS-1:0] column_bit;
+  logic [NUM_COLS-1:0] column_full;
   logic [LAYER_EDGES_W-1:0] layer_edges;
   logic layer_size_bad;
   logic [ERROR_W-1:0] entry_error;
@@ -105,6 +110,12 @@ module bs_regs_matrix_check (
       (entry_last_q && (32'(layer_edges) < MIN_LAYER_EDGES));
   assign closes_last_layer = entry_last_q && (32'(layer_count_q) == NUM_LAYERS - 1);
   assign last_entry = (32'(entry_index_q) == MAX_EDGES - 1);
+
+  always_comb begin
+    for (int unsigned column = 0; column < NUM_COLS; column++) begin
+      column_full[column] = (32'(column_weight_q[column]) == MAX_COLUMN_WEIGHT);
+    end
+  end
 
   // An entry that breaks several rules reports the lowest code.
   always_comb begin
@@ -127,6 +138,8 @@ module bs_regs_matrix_check (
       layer_edges_q   <= '0;
       seen_in_layer_q <= '0;
       seen_at_all_q   <= '0;
+      column_weight_q <= '{default: '0};
+      column_heavy_q  <= '0;
       first_error_q   <= ERROR_NONE;
       edges_q         <= '0;
     end else if (start) begin
@@ -136,6 +149,8 @@ module bs_regs_matrix_check (
       layer_edges_q   <= '0;
       seen_in_layer_q <= '0;
       seen_at_all_q   <= '0;
+      column_weight_q <= '{default: '0};
+      column_heavy_q  <= '0;
       first_error_q   <= ERROR_NONE;
       edges_q         <= '0;
     end else begin
@@ -143,6 +158,12 @@ module bs_regs_matrix_check (
       if (scan_entry) begin
         edges_q <= entry_index_q + 1'b1;
         seen_at_all_q <= seen_at_all_q | column_bit;
+        column_heavy_q <= column_heavy_q | (column_bit & column_full);
+        for (int unsigned column = 0; column < NUM_COLS; column++) begin
+          if (column_bit[column] && !column_full[column]) begin
+            column_weight_q[column] <= column_weight_q[column] + 1'b1;
+          end
+        end
         if (first_error_q == ERROR_NONE) begin
           first_error_q <= entry_error;
         end
@@ -167,7 +188,9 @@ module bs_regs_matrix_check (
   end
 
   // RESULT
-  // Unused columns are judged the cycle after the scan, from the registered vector.
+  // Unused and heavy columns are judged the cycle after the scan, from the registered vectors. A
+  // column in a fifth layer is refused, because the clipping bound of the APP arithmetic holds for
+  // at most four check-node messages a column.
   assign checking = scanning_q || scan_done_q;
   assign done = scan_done_q;
   assign edges = edges_q;
@@ -177,6 +200,8 @@ module bs_regs_matrix_check (
       error = first_error_q;
     end else if (seen_at_all_q != '1) begin
       error = ERROR_COLUMN_UNUSED;
+    end else if (column_heavy_q != '0) begin
+      error = ERROR_COLUMN_WEIGHT;
     end else begin
       error = ERROR_NONE;
     end
