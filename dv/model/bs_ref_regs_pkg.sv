@@ -54,6 +54,7 @@ package bs_ref_regs_pkg;
   localparam int unsigned CHECK_COLUMN_RANGE = 3;
   localparam int unsigned CHECK_COLUMN_TWICE = 4;
   localparam int unsigned CHECK_COLUMN_UNUSED = 5;
+  localparam int unsigned CHECK_COLUMN_WEIGHT = 6;
   localparam int unsigned CHECK_CYCLES_MAX = 700;
   localparam int unsigned CHECK_CYCLES_SLACK = 4;  // APB sampling around the limit
 
@@ -254,6 +255,7 @@ package bs_ref_regs_pkg;
       int unsigned layers;
       int unsigned count;
       bit used[NUM_COLS];
+      int unsigned weight[NUM_COLS];
       bit in_layer[256];
       logic [7:0] column;
       logic [7:0] fails;
@@ -265,6 +267,7 @@ package bs_ref_regs_pkg;
       edges = 0;
       known = 1'b1;
       foreach (used[index]) used[index] = 1'b0;
+      foreach (weight[index]) weight[index] = 0;
       foreach (in_layer[index]) in_layer[index] = 1'b0;
 
       for (int unsigned entry = 0; entry < MAX_EDGES; entry++) begin
@@ -287,6 +290,7 @@ package bs_ref_regs_pkg;
         end
         in_layer[column] = 1'b1;
         used[column] = 1'b1;
+        weight[column]++;
         if (matrix[entry][16]) begin
           layers++;
           count = 0;
@@ -304,6 +308,13 @@ package bs_ref_regs_pkg;
         if (!used[index]) begin
           error = CHECK_COLUMN_UNUSED;
           codes = 8'b1 << CHECK_COLUMN_UNUSED;
+          return;
+        end
+      end
+      foreach (weight[index]) begin
+        if (weight[index] > MAX_COLUMN_WEIGHT) begin
+          error = CHECK_COLUMN_WEIGHT;
+          codes = 8'b1 << CHECK_COLUMN_WEIGHT;
           return;
         end
       end

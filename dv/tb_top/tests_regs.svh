@@ -183,6 +183,25 @@ function automatic void regs_sizes(input int unsigned size, output int unsigned 
   repeat (NUM_LAYERS) sizes.push_back(size);
 endfunction
 
+// Random layer sizes with one layer at each limit. Layers are trimmed until the image holds at
+// most four edges a column, since regs_build_matrix deals the columns out in turn.
+function automatic void regs_valid_sizes(output int unsigned sizes[$]);
+  int unsigned total;
+  int unsigned layer;
+  sizes.delete();
+  repeat (NUM_LAYERS) sizes.push_back($urandom_range(MIN_LAYER_EDGES + 1, 40));
+  sizes[$urandom_range(15)] = MIN_LAYER_EDGES;
+  sizes[$urandom_range(15)] = MAX_LAYER_EDGES;
+  total = sizes.sum();
+  while (total > NUM_COLS * MAX_COLUMN_WEIGHT) begin
+    layer = $urandom_range(15);
+    if (sizes[layer] > MIN_LAYER_EDGES + 1 && sizes[layer] < MAX_LAYER_EDGES) begin
+      sizes[layer]--;
+      total--;
+    end
+  end
+endfunction
+
 task automatic regs_load(input logic [31:0] image[$]);
   foreach (image[entry]) regs_write(16'(matrix_address(entry)), image[entry], 4'hF, 0);
 endtask
@@ -499,16 +518,15 @@ task automatic regs_test_matrix_load();
   regs_load(image);
   regs_commit(CHECK_NONE, 144);
 
-  regs_sizes(40, sizes);
+  regs_sizes(36, sizes);
+  sizes[2] = MAX_LAYER_EDGES;
+  sizes[13] = 24;
   regs_build_matrix(sizes, -1, 0, image);
   regs_load(image);
-  regs_commit(CHECK_NONE, 640);
+  regs_commit(CHECK_NONE, 576);
 
   repeat (4) begin
-    sizes.delete();
-    repeat (NUM_LAYERS) sizes.push_back($urandom_range(9, 40));
-    sizes[$urandom_range(15)] = MIN_LAYER_EDGES;
-    sizes[$urandom_range(15)] = MAX_LAYER_EDGES;
+    regs_valid_sizes(sizes);
     regs_build_matrix(sizes, -1, 0, image);
     regs_load(image);
     regs_commit(CHECK_NONE, image.size());
@@ -529,6 +547,9 @@ task automatic regs_test_matrix_errors();
   int unsigned layer;
   int unsigned entry;
   int unsigned first;
+  int unsigned last;
+  int unsigned column;
+  bit duplicate;
 
   regs_begin(1'b0);
   regs_write(REG_IRQ_ENABLE, 32'h2, 4'hF, 0);
@@ -594,6 +615,31 @@ task automatic regs_test_matrix_errors();
     regs_load(image);
     regs_commit(CHECK_COLUMN_UNUSED);
   end
+
+  // 6: a column in five layers, judged after the scan and after code 5
+  for (int round = 0; round < 3; round++) begin
+    entry = $urandom_range(team.size() - 1);
+    first = entry;
+    while (first > 0 && !team[first-1][16]) first--;
+    last = first;
+    while (!team[last][16]) last++;
+    do begin
+      column = $urandom_range(NUM_COLS - 1);
+      duplicate = 1'b0;
+      for (int index = first; index <= last; index++) begin
+        if (team[index][7:0] == column) duplicate = 1'b1;
+      end
+    end while (duplicate);
+    regs_load(team);
+    regs_write(16'(matrix_address(entry)), {team[entry][31:8], 8'(column)}, 4'hF, 0);
+    regs_commit(CHECK_COLUMN_WEIGHT);
+  end
+  regs_sizes(40, sizes);
+  regs_build_matrix(sizes, -1, 0, image);
+  regs_load(image);
+  regs_commit(CHECK_COLUMN_WEIGHT, 640);
+  regs_load(team);
+  regs_commit(CHECK_NONE, 576);
 
   // the first failing entry decides, and code 5 comes after the scan
   regs_sizes(36, sizes);
@@ -1189,8 +1235,7 @@ task automatic regs_test_random();
       // a valid matrix of random layer sizes, when the block takes it
       regs_read(REG_STATUS, status);
       if (!status[STATUS_BUSY] && !status[STATUS_MATRIX_CHECKING]) begin
-        sizes.delete();
-        repeat (NUM_LAYERS) sizes.push_back($urandom_range(9, 40));
+        regs_valid_sizes(sizes);
         regs_build_matrix(sizes, -1, 0, image);
         regs_load(image);
         regs_commit(CHECK_NONE, image.size());
