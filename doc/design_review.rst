@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Every fault below but DM9, DM10 and AR4 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -175,8 +175,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - AR4
      - The clipping bound of AR3 assumes column weight 4, but the matrix checks accept a column in five layers, for which a clipped APP can again hold a channel share of -4.
      - low
-     - Not fixed. The specification states the limit of the bound. A matrix check on column weight would close it.
-     - listed in the known issues
+     - The matrix check refuses a column in more than four layers (code 6, judged after the scan), which the requirements' column weight of 4 allows.
+     - top test ``regs_matrix_errors`` (code 6, and codes 1 and 5 ahead of it), and the valid matrices of ``regs_matrix_load`` and ``regs_random`` at most four edges a column
    * - SR1
      - The sense-request acceptance now reaches the slot table a cycle late. Worked through back-to-back requests with ready high and low, a request in the cycle of a reset or flush, and the generation wrap, the interface note and the specification agree.
      - none

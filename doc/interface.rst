@@ -382,8 +382,10 @@ Any write to the matrix window and every ``MATRIX_COMMIT`` clear ``VALID``. The 
      - a column appears twice in one layer
    * - 5
      - a column appears in no layer
+   * - 6
+     - a column appears in more than four layers
 
-When several rules fail, the code of the first failing entry in scan order is reported, the lowest code where that entry breaks several rules. Code 5 is checked after the scan and code 1 at its end.
+When several rules fail, the code of the first failing entry in scan order is reported, the lowest code where that entry breaks several rules. Codes 5 and 6 are checked after the scan, in that order, and code 1 at its end. Because every column may appear in at most four layers, a matrix that passes holds at most 576 edges.
 
 Jobs
 ----

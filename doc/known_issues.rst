@@ -39,7 +39,6 @@ Verification weaknesses
 Design weaknesses
 -----------------
 
-- The clipping bound of the decoder arithmetic holds for columns of weight 4 or less, and the matrix checks accept a column in five layers, for which a clipped APP can again hold a channel share against its sign (AR4).
 - Only the TLC middle-page 3-bit table was measured by ``make fer``. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run, and none was measured again under the check-node limit of 7.
 - A corrupted defect entry is dropped on every lookup and every learner run abandons it, so its codeword never gets a mask again, and a flipped valid bit makes an entry silently absent (DM9).
 - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked (DM10).

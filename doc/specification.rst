@@ -47,7 +47,7 @@ Code and number formats
    * - circulant size Z
      - 256, set by ``BS_Z`` and followed by every unit, reduced to a power of two from 16 to 128 only for layout and formal (the interface note gives the port changes)
    * - base matrix
-     - 16 layers, 144 block columns, up to 640 circulants (edges), loaded over APB
+     - 16 layers, 144 block columns, column weight at most 4, up to 640 circulants (edges) in the matrix window, loaded over APB
    * - codeword
      - n = 144 Z bits, information in block columns 0 to 127 (k = 128 Z), so n = 36,864 and k = 32,768 at Z = 256
    * - information block
@@ -201,7 +201,7 @@ Layer pass t (t = 0, 1, 2 and so on) processes layer k = t mod 16 in iteration i
 
 An erased Q_p enters the check node as zero, so the other edges of the row get a zero message, while its own edge gets the message of the others. Because S counts the sign of every Q, S ^ sgn(e_p, r) gives back the old hard decision of every edge, erased or not, and no flag per edge is kept.
 
-With magnitudes of at most 7, the four messages of a column add up to at most 28, below the APP limit of 31. A value clipped at 31 loses the part of the sum above 31, and what is left of the channel value in it is 31 less the column's messages, so it stays at least 3 and keeps the sign of the clipped value. With a limit of 15 the messages could add up to 60 at offset 0, and the channel's share of a clipped APP could fall to -29. When the messages of a converged frame then shrank, its bits turned one after another, and the frame could end on the complement of the word sent, which is a codeword because every row has even weight. The bound holds at every offset for every loaded matrix whose columns have weight 4 or less. The matrix checks do not reject a column of weight 5 or more, and for such a matrix the bound does not hold.
+With magnitudes of at most 7, the four messages of a column add up to at most 28, below the APP limit of 31. A value clipped at 31 loses the part of the sum above 31, and what is left of the channel value in it is 31 less the column's messages, so it stays at least 3 and keeps the sign of the clipped value. With a limit of 15 the messages could add up to 60 at offset 0, and the channel's share of a clipped APP could fall to -29. When the messages of a converged frame then shrank, its bits turned one after another, and the frame could end on the complement of the word sent, which is a codeword because every row has even weight. The bound holds at every offset for every matrix that commits, because the matrix checks refuse a column in more than four layers.
 
 The layer pass has zero parity when, for every row r, the XOR over p of hd(a_p) is 0. It flips when any write of step 6 gives hd(APP(b_p)) different from hd(a_p).
 

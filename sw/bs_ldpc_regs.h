@@ -166,6 +166,7 @@
 #define BS_MATRIX_ERROR_COLUMN_RANGE   3u /* a column of 144 or more */
 #define BS_MATRIX_ERROR_COLUMN_TWICE   4u /* a column twice in one layer */
 #define BS_MATRIX_ERROR_COLUMN_UNUSED  5u /* a column in no layer */
+#define BS_MATRIX_ERROR_COLUMN_WEIGHT  6u /* a column in more than four layers */
 
 /* MATRIX ENTRY */
 #define BS_MATRIX_COLUMN_SHIFT  0u
