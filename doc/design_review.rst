@@ -131,12 +131,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A corrupted entry is dropped on every lookup and every learner run abandons it, so the codeword never gets a mask again. A flip of the valid bit makes the entry silently absent.
      - low
      - Not fixed. The learner could rewrite an entry that failed its checks, and every header but an all-zero one could be checked.
-     - listed in the known issues
+     - listed in the known issues. The drop and the abandon are checked by learner test ``learn_unit_bad`` and top tests ``defect_learner_bad_fill`` and ``defect_random``
    * - DM10
      - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked for ever.
      - low
      - Not fixed. Reliable reads that match the data and differ from the stuck value could clear the count.
-     - listed in the known issues
+     - listed in the known issues. Top test ``learn_matching`` checks that such slots only age, promoted or not
    * - AR1
      - The decoder text said that X writes trail the APP writes by the decision latency, while the hazard timing gives them the same cycle.
      - low
@@ -156,7 +156,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The reduced-size section of the interface note sat inside the DRAM port section, so the burst, ID and reset rules of the DRAM port read as rules of reduced builds only.
      - medium
      - The section follows the DRAM rules.
-     - document order only, no test
+     - a read of the interface note's section order, since no test can show it
    * - RZ2
      - The specification fixed the information block at 4,096 bytes and the data packet at 256 beats, which do not exist at Z = 16.
      - medium
