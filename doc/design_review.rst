@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Every fault below but DM9, DM10 and AR4 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -131,12 +131,12 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - A corrupted entry is dropped on every lookup and every learner run abandons it, so the codeword never gets a mask again. A flip of the valid bit makes the entry silently absent.
      - low
      - Not fixed. The learner could rewrite an entry that failed its checks, and every header but an all-zero one could be checked.
-     - listed in the known issues
+     - listed in the known issues. The drop and the abandon are checked by learner test ``learn_unit_bad`` and top tests ``defect_learner_bad_fill`` and ``defect_random``
    * - DM10
      - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked for ever.
      - low
      - Not fixed. Reliable reads that match the data and differ from the stuck value could clear the count.
-     - listed in the known issues
+     - listed in the known issues. Top test ``learn_matching`` checks that such slots only age, promoted or not
    * - AR1
      - The decoder text said that X writes trail the APP writes by the decision latency, while the hazard timing gives them the same cycle.
      - low
@@ -156,7 +156,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The reduced-size section of the interface note sat inside the DRAM port section, so the burst, ID and reset rules of the DRAM port read as rules of reduced builds only.
      - medium
      - The section follows the DRAM rules.
-     - document order only, no test
+     - a read of the interface note's section order, since no test can show it
    * - RZ2
      - The specification fixed the information block at 4,096 bytes and the data packet at 256 beats, which do not exist at Z = 16.
      - medium
@@ -175,8 +175,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - AR4
      - The clipping bound of AR3 assumes column weight 4, but the matrix checks accept a column in five layers, for which a clipped APP can again hold a channel share of -4.
      - low
-     - Not fixed. The specification states the limit of the bound. A matrix check on column weight would close it.
-     - listed in the known issues
+     - The matrix check refuses a column in more than four layers (code 6, judged after the scan), which the requirements' column weight of 4 allows.
+     - top test ``regs_matrix_errors`` (code 6, and codes 1 and 5 ahead of it), and the valid matrices of ``regs_matrix_load`` and ``regs_random`` at most four edges a column
    * - SR1
      - The sense-request acceptance now reaches the slot table a cycle late. Worked through back-to-back requests with ready high and low, a request in the cycle of a reset or flush, and the generation wrap, the interface note and the specification agree.
      - none
