@@ -27,7 +27,8 @@ TEST_TIMEOUT ?= 300
 # A cold Verilator build of the top-level testbench takes several minutes.
 BUILD_TIMEOUT ?= 1800
 # Testbench warnings do not stop a test build, because make lint holds the shipped RTL to -Wall.
-VERILATOR_TEST_FLAGS ?= --binary --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
+# The test runner compiles the C++ itself on its own job pool, so these options stop at Verilation.
+VERILATOR_TEST_FLAGS ?= --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
   -Wno-fatal
 ONLY ?=
 VERILATOR_COVERAGE ?= verilator_coverage

@@ -2,6 +2,8 @@
 import argparse
 import concurrent.futures
 import hashlib
+import heapq
+import itertools
 import os
 import re
 import shlex
@@ -80,18 +82,74 @@ def parse_list(path):
     return tests, errors
 
 
+@dataclass
+class Task:
+    rank: tuple  # lower runs first
+    action: object  # returns the tasks that it makes ready
+
+
+class Tokens:
+    """A jobserver in the form GNU make reads, one token for each job of the run. Every task holds
+    one while it runs, and the make of a Verilator build takes more for its compile jobs, so the
+    compile of a large build spreads over the cores that no test wants."""
+
+    def __init__(self, count, directory):
+        self.path = directory / "jobserver"
+        self.path.unlink(missing_ok=True)
+        os.mkfifo(self.path)
+        self.fd = os.open(self.path, os.O_RDWR | os.O_NONBLOCK)
+        os.write(self.fd, b"+" * count)
+
+    def take(self):
+        try:
+            return os.read(self.fd, 1)
+        except BlockingIOError:
+            return None
+
+    def give(self, token):
+        os.write(self.fd, token)
+
+    def environment(self):
+        # make takes tokens only beside the one its caller holds for it.
+        return {**os.environ, "MAKEFLAGS": f"-j --jobserver-auth=fifo:{self.path}"}
+
+    def close(self):
+        os.close(self.fd)
+        self.path.unlink(missing_ok=True)
+
+
+def source_weight(filelist, seen=None):
+    """Bytes of SystemVerilog that a file list reads, with the lists it includes, as a stand-in for
+    the cost of its build and runs."""
+    seen = set() if seen is None else seen
+    total = 0
+    for raw in Path(filelist).read_text().splitlines():
+        words = raw.split("//", 1)[0].split()
+        if len(words) == 2 and words[0] in ("-f", "-F") and words[1] not in seen:
+            seen.add(words[1])
+            total += source_weight(words[1], seen)
+        elif len(words) == 1 and words[0].startswith("+incdir+"):
+            for include in Path(words[0][len("+incdir+"):]).glob("*.svh"):
+                if str(include) not in seen:
+                    seen.add(str(include))
+                    total += include.stat().st_size
+        elif len(words) == 1 and not words[0].startswith("+") and Path(words[0]).is_file():
+            total += Path(words[0]).stat().st_size
+    return total
+
+
 def build_key(test):
     digest = hashlib.sha1(f"{test.filelist}:{test.top}".encode()).hexdigest()[:8]
     return f"{test.top}_{digest}"
 
 
-def run_command(command, log_path, timeout, cwd):
+def run_command(command, log_path, timeout, cwd, environment=None):
     """Run one command in its own process group; returns (exit code or None on time-out, output)."""
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
+        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE, env=environment,
                                    stderr=subprocess.STDOUT, start_new_session=True)
         try:
             output, _ = process.communicate(timeout=timeout)
@@ -133,6 +191,7 @@ class Runner:
         self.logs.mkdir(parents=True, exist_ok=True)
         self.print_lock = threading.Lock()
         self.results = []
+        self.build_seconds = {}
 
     def report(self, test, simulator, outcome):
         with self.print_lock:
@@ -163,33 +222,58 @@ class Runner:
         code, text, seconds = run_command(self.simulator_command(test), log, self.args.timeout,
                                           self.root)
         self.report(test, "sim", judge(test, code, text, seconds, "sim"))
+        return []
 
-    def simulator_group(self, tests, pool):
+    def simulator_group(self, tests):
         # The first run fills the build cache and later seeds reuse it.
         self.run_simulator(tests[0])
-        return [pool.submit(self.run_simulator, test) for test in tests[1:]]
+        weight = source_weight(tests[0].filelist)
+        return [Task((2, -weight, index), lambda test=test: self.run_simulator(test))
+                for index, test in enumerate(tests[1:], start=1)]
 
     # VERILATOR
-    def verilator_build(self, test, jobs):
+    # A build is split so that the single-threaded Verilation holds one job and the C++ compile as
+    # many as are free.
+    def verilate(self, group):
+        test = group[0]
         directory = self.build / "verilator" / build_key(test)
         directory.mkdir(parents=True, exist_ok=True)
         command = [self.args.verilator, *shlex.split(self.args.verilator_flags),
-                   "--build-jobs", str(jobs), "-Mdir", str(directory), "-o", "simulation",
+                   "--output-groups", str(self.args.jobs), "-Mdir", str(directory), "-o", "simulation",
                    "--top-module", test.top, *self.args.waivers, "-f", test.filelist]
         log = self.logs / f"{build_key(test)}.verilator_build.log"
         code, _, seconds = run_command(command, log, self.args.build_timeout, self.root)
+        self.build_seconds[build_key(test)] = seconds
+        if code != 0:
+            reason = "build time-out" if code is None else f"build failed, see {log.relative_to(self.root)}"
+            return self.verilator_runs(group, None, reason)
+        return [Task((0, 0, -source_weight(test.filelist)), lambda: self.compile(group, directory))]
+
+    def compile(self, group, directory):
+        test = group[0]
+        command = ["make", "-C", str(directory), "-f", f"V{test.top}.mk"]
+        log = self.logs / f"{build_key(test)}.verilator_compile.log"
+        remaining = self.args.build_timeout - self.build_seconds[build_key(test)]
+        code, _, seconds = run_command(command, log, max(remaining, 1.0), self.root,
+                                       self.tokens.environment())
+        seconds += self.build_seconds[build_key(test)]
         with self.print_lock:
             print(f"{'BUILD':<6} {build_key(test):<32} {'verilator':<10} {seconds:7.1f} s", flush=True)
         binary = directory / "simulation"
         if code == 0 and binary.is_file():
-            return binary, ""
+            return self.verilator_runs(group, binary, "")
         reason = "build time-out" if code is None else f"build failed, see {log.relative_to(self.root)}"
-        return None, reason
+        return self.verilator_runs(group, None, reason)
+
+    def verilator_runs(self, group, binary, reason):
+        weight = source_weight(group[0].filelist)
+        return [Task((2, -weight, index), lambda test=test: self.run_verilator(test, binary, reason))
+                for index, test in enumerate(group)]
 
     def run_verilator(self, test, binary, build_reason):
         if binary is None:
             self.report(test, "verilator", Outcome("XFAIL" if "verilator" in test.xfail else "FAIL", build_reason, 0.0))
-            return
+            return []
         command = [str(binary), f"+verilator+seed+{test.seed}", "+verilator+rand+reset+2",
                    *test.plusargs]
         if self.args.coverage_dir:
@@ -200,32 +284,52 @@ class Runner:
         log = self.logs / f"{test.name}.verilator.log"
         code, text, seconds = run_command(command, log, self.args.timeout, self.root)
         self.report(test, "verilator", judge(test, code, text, seconds, "verilator"))
-
-    def verilator_group(self, tests, pool, jobs):
-        binary, reason = self.verilator_build(tests[0], jobs)
-        return [pool.submit(self.run_verilator, test, binary, reason) for test in tests]
+        return []
 
     # ALL
     def run(self, tests):
+        """Runs every task once its inputs exist and a job is free.
+
+        The queue is ordered by kind, then by the size of the testbench's sources: Verilator builds
+        first, because the top-level one is the longest chain of the run, then the first run of
+        each simulator group, which fills its build cache, then the other runs, those of the largest
+        testbenches first.
+        """
         groups = {}
         for test in tests:
             groups.setdefault(build_key(test), []).append(test)
-        jobs = self.args.jobs
-        # Each build may use every core. The small testbenches finish early, so the top-level build,
-        # which takes longest, does not run on one core alone.
-        build_jobs = jobs
-        with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-            group_futures = []
-            for group in groups.values():
-                if "sim" in self.args.simulators:
-                    group_futures.append(pool.submit(self.simulator_group, group, pool))
-                if "verilator" in self.args.simulators:
-                    group_futures.append(pool.submit(self.verilator_group, group, pool, build_jobs))
-            run_futures = []
-            for future in group_futures:
-                run_futures.extend(future.result())
-            for future in run_futures:
-                future.result()
+        queue = []
+        order = itertools.count()
+
+        def push(task):
+            heapq.heappush(queue, (task.rank, next(order), task.action))
+
+        for group in groups.values():
+            weight = source_weight(group[0].filelist)
+            if "verilator" in self.args.simulators:
+                push(Task((0, 1, -weight), lambda group=group: self.verilate(group)))
+            if "sim" in self.args.simulators:
+                push(Task((1, -weight), lambda group=group: self.simulator_group(group)))
+
+        self.tokens = Tokens(self.args.jobs, self.build)
+        running = {}
+        try:
+            with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+                while queue or running:
+                    while queue:
+                        token = self.tokens.take()
+                        if token is None:
+                            break
+                        running[pool.submit(heapq.heappop(queue)[2])] = token
+                    # A token that a compile gives back wakes no one, so a waiting queue polls.
+                    done, _ = concurrent.futures.wait(running, timeout=0.5 if queue else None,
+                                                      return_when=concurrent.futures.FIRST_COMPLETED)
+                    for future in done:
+                        self.tokens.give(running.pop(future))
+                        for task in future.result():
+                            push(task)
+        finally:
+            self.tokens.close()
 
 
 def main():
@@ -237,7 +341,8 @@ def main():
     parser.add_argument("--sim-random-init", default="",
                         help="options that start {module} from random state, with {seed}")
     parser.add_argument("--verilator", default="verilator")
-    parser.add_argument("--verilator-flags", default="--binary --timing --assert")
+    parser.add_argument("--verilator-flags", default="--main --exe --timing --assert",
+                        help="Verilation options without --build, which the runner does itself")
     parser.add_argument("--waivers", nargs="*", default=["rtl/lint_waivers.vlt"])
     parser.add_argument("--simulators", default="sim,verilator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
