@@ -625,6 +625,59 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
 
 These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
 
+Running the tests in CI
+-----------------------
+
+CI runs two sides at once. The foreground runs ``make test``, ``make mutants`` and ``make mutants-equiv`` with every job. The background runs ``make lint``, ``make elab`` and ``make formal`` with a quarter of the jobs (at least one), because they need nothing from the tests and the scheduler's ownership proof holds one core for over ten minutes. The background log is printed after the foreground's.
+
+``make test`` takes its work from one pool of ``JOBS`` jobs. A Verilator build is Verilated on one job, and its C++ is then compiled by make on a jobserver that the test runner shares with the runs, so a compile takes the jobs that no run wants and ``make test`` never runs more than ``JOBS`` processes at once. Builds are queued first, the largest testbench first, then the first simulator run of each testbench, which fills its build cache, then the other runs, those of the largest testbenches first.
+
+A CPU figure below is the user and system time of the processes, which we give where we could, because the machine is shared and its wall times are inflated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 30 24
+
+   * - Work
+     - Figure
+     - Measured by
+   * - whole CI run on 8 cores, steps one after another
+     - 2,500 s wall
+     - CI
+   * - ``make test`` on 8 cores
+     - 22 min wall, about 150 min CPU
+     - CI
+   * - ``job_scheduler-ownership`` (abc pdr, one core)
+     - about 12 min
+     - ``make formal``
+   * - the other eight proofs, summed
+     - 541 s wall (``job_scheduler-order`` 260 s, ``job_scheduler-lookup`` 198 s)
+     - ``make formal``
+   * - Verilation of ``tb_top`` with coverage, one thread
+     - 229 s CPU, 132 MB of C++
+     - one build with the options of ``make test``
+   * - simulator runs of 14 long tests (the mutants' tests, ``flow_stress``, ``flow_gaussian``, ``throughput_top``, ``defect_random``, ``dec_throughput``)
+     - 217 s CPU in all, ``defect_random`` the longest at 39 s
+     - ``dv/run_tests.py --simulators sim``, the runner of ``make test``
+   * - ``make lint``
+     - 67 s CPU
+     - ``make lint``
+   * - ``make elab``
+     - under 1 s
+     - ``make elab``
+   * - proof of mutant ``M006``
+     - 645 partitions, three of them timed at 0.05 s CPU or less each, and 511 passed in 8.7 min wall on one job (not run to the end)
+     - ``make mutants-equiv``
+
+Most of the top-level build's C++ is testbench code. Verilator inlines the testbench tasks at every call, so each test body becomes one coroutine of up to 2.7 MB, and the Z = 16 build carries the same testbench. A full compile of the top-level build has not been timed on its own.
+
+We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The total is about 204 CPU minutes: 150 for ``make test``, about 20 for ``make formal``, at most 32 for the mutants and their proofs, which took at most 4 minutes of wall time on 8 cores in the last CI run, and 2 for lint and elaboration. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and the top-level Verilation followed by its compile and runs in the foreground.
+
+- On 8 cores the estimate is about 26 minutes, and we allow 30 for the tails of both sides.
+- On 2 cores it is about 102 minutes, under the 120-minute limit but with little margin. The top-level build there has two jobs at most, shared with the other top-level build and the runs, and ``BUILD_TIMEOUT`` (1,800 s) covers its Verilation and compile together. Whether it ends within that limit on 2 cores has not been measured.
+
+The figures of ``make test`` on 8 cores and of the ownership proof come from the last CI run, which ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. The two estimates have not yet been checked by a CI run with the new schedule.
+
 Targets
 -------
 
