@@ -665,13 +665,16 @@ A CPU figure below is the user and system time of the processes, which we give w
    * - ``make elab``
      - under 1 s
      - ``make elab``
+   * - ``make mutants`` on 2 jobs
+     - 678 s CPU, 394 s wall
+     - ``make mutants``
    * - proof of mutant ``M006``
      - 645 partitions, three of them timed at 0.05 s CPU or less each, and 511 passed in 8.7 min wall on one job (not run to the end)
      - ``make mutants-equiv``
 
 Most of the top-level build's C++ is testbench code. Verilator inlines the testbench tasks at every call, so each test body becomes one coroutine of up to 2.7 MB, and the Z = 16 build carries the same testbench. A full compile of the top-level build has not been timed on its own.
 
-We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The total is about 204 CPU minutes: 150 for ``make test``, about 20 for ``make formal``, at most 32 for the mutants and their proofs, which took at most 4 minutes of wall time on 8 cores in the last CI run, and 2 for lint and elaboration. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and the top-level Verilation followed by its compile and runs in the foreground.
+We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The total is about 204 CPU minutes: 150 for ``make test``, about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11 and which together took at most 4 minutes of wall time on 8 cores in the last CI run, and 2 for lint and elaboration. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and the top-level Verilation followed by its compile and runs in the foreground.
 
 - On 8 cores the estimate is about 26 minutes, and we allow 30 for the tails of both sides.
 - On 2 cores it is about 102 minutes, under the 120-minute limit but with little margin. The top-level build there has two jobs at most, shared with the other top-level build and the runs, and ``BUILD_TIMEOUT`` (1,800 s) covers its Verilation and compile together. Whether it ends within that limit on 2 cores has not been measured.
