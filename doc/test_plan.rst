@@ -659,6 +659,9 @@ A CPU figure below is the user and system time of the processes, which we give w
    * - simulator runs of 14 long tests (the mutants' tests, ``flow_stress``, ``flow_gaussian``, ``throughput_top``, ``defect_random``, ``dec_throughput``)
      - 217 s CPU in all, ``defect_random`` the longest at 39 s
      - ``dv/run_tests.py --simulators sim``, the runner of ``make test``
+   * - the 17 decoder tests in both halves on 2 jobs, with the ``tb_decoder`` build
+     - 554 s CPU, 342 s wall, the Verilator runs taking four times the simulator's wall time
+     - ``make test ONLY='^dec_' JOBS=2``
    * - ``make lint``
      - 67 s CPU
      - ``make lint``
