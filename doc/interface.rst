@@ -385,7 +385,7 @@ Any write to the matrix window and every ``MATRIX_COMMIT`` clear ``VALID``. The 
    * - 6
      - a column appears in more than four layers
 
-When several rules fail, the code of the first failing entry in scan order is reported, the lowest code where that entry breaks several rules. Codes 5 and 6 are checked after the scan, in that order, and code 1 at its end. Because every column may appear in at most four layers, a matrix that passes holds at most 576 edges.
+When several rules fail, the code of the first failing entry in scan order is reported, the lowest code where that entry breaks several rules. A layer fails rule 2 at its 49th edge, or at its closing entry when it has fewer than 8 edges, and rules 2 to 4 also apply to a trailing run of entries that never closes. Code 1 is judged when the scan ends, ahead of codes 5 and 6, which follow in that order. Because every column may appear in at most four layers, a matrix that passes holds at most 576 edges.
 
 Jobs
 ----
