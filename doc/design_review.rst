@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +182,13 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - none
      - No fault. The port offers at most one request every two cycles, which is negligible next to a read of 288 beats or more.
      - scheduler checker assertions ``accept_recorded``, ``one_held_slot`` and the top tests ``flow_stress`` and ``flow_generation_wrap``
+   * - CW1
+     - With the column-weight rule, the text said codes 5 and 6 are checked after the scan and code 1 at its end, which can be read with code 1 last. A matrix of 640 entries with 15 closed layers and an unused column then reports 1 or 5.
+     - low
+     - The interface note says code 1 is judged when the scan ends, ahead of codes 5 and 6.
+     - top test ``regs_matrix_errors`` (code 1 on 640 entries whose columns reach five layers, code 5 with columns in five layers)
+   * - CW2
+     - The text did not say which entry of a long layer fails the size rule, nor whether the entry rules apply to a trailing run that never closes, so a layer of 60 edges with a bad column at its 55th edge could report 2 or 3.
+     - low
+     - The interface note says a layer fails at its 49th edge, and rules 2 to 4 apply to a trailing run.
+     - the register model's rule, checked on every commit of the register tests. No test places a later fault in a long layer or a trailing run.
