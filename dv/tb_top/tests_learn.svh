@@ -653,11 +653,14 @@ task automatic test_learn_two_jobs();
   learn_expect_dram(key);
 
   // commits that change the promoted set, against an expansion of the old entry
+  // The joins watch the cache's lookups inside the block, so a netlist build leaves them out.
+`ifndef BS_GATE_LEVEL
   reg_write_ok(ADDR_ITER_LIMITS, learn_limits());
   dram.set_backpressure(100);
   dram.set_latency(4, 20);
   for (int round = 0; round < 3; round++)
     joins_commit_against_owner(60 + 2 * round, 2 + 20 * round);
+`endif
   flow_finish();
 endtask
 
