@@ -37,6 +37,14 @@ ifeq ($(DESIGN_NAME),bs_slot_buffer)
 export CORE_UTILIZATION = 25
 endif
 
+# The whole block at Z = 16 has about 250,000 cells. With the timing and routability passes its
+# global placement had not ended after 20 minutes, and without them it takes about a minute.
+# Timing is repaired after placement and again after the clock tree.
+ifeq ($(DESIGN_NAME),bs_ldpc_top)
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
 # CLOCK TREE
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
 
