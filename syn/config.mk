@@ -45,6 +45,12 @@ export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
+# The flow's own repair after the clock tree stops at its cap of 20 % new buffers on the whole
+# block, and syn/cts_repair.tcl then repairs hold and setup again, so only the hook's pass runs.
+ifeq ($(DESIGN_NAME),bs_ldpc_top)
+export SKIP_CTS_REPAIR_TIMING = 1
+endif
+
 # CLOCK TREE
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
 
