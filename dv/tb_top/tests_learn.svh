@@ -658,8 +658,9 @@ task automatic test_learn_two_jobs();
   reg_write_ok(ADDR_ITER_LIMITS, learn_limits());
   dram.set_backpressure(100);
   dram.set_latency(4, 20);
-  for (int round = 0; round < 3; round++)
+  for (int round = 0; round < 3; round++) begin
     joins_commit_against_owner(60 + 2 * round, 2 + 20 * round);
+  end
 `endif
   flow_finish();
 endtask
