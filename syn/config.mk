@@ -51,6 +51,13 @@ ifeq ($(DESIGN_NAME),bs_ldpc_top)
 export SKIP_CTS_REPAIR_TIMING = 1
 endif
 
+# With a halo of 2 um the router left most of its violations on the whole block on M4 at the edges
+# of the register-file macros, whose pins sit between the ends of their own supply stripes. A 5 um
+# halo gives these edges wider channels.
+ifeq ($(DESIGN_NAME),bs_ldpc_top)
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # CLOCK TREE
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
 
