@@ -180,3 +180,30 @@ tree step had been killed when the shared machine ran out of memory. It reached 
 
 Most of the violations lie on M4 along the channels of about 2.4 um between the register-file
 macros, which the 2 um halo allows, and 2,320 of them involve a supply net.
+
+The fourth attempt, the whole flow of ``make pnr`` for ``top_z16`` with a 5 um macro halo, placed
+the macros about 5.8 um apart and ended the same way:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Step
+     - Result
+   * - clock tree and repair
+     - tree at 389.8 to 431.3 ps at WC (41.5 ps of skew) and 216.4 to 259.6 ps at BC; 58,293 ends
+       failed hold (worst -201.3 ps), and repair added 70,409 hold buffers
+   * - global route
+     - worst setup slack +37.6 ps (WC), worst hold slack +1.4 ps (BC), no failing end, 352,602
+       cells in 54,551 um\ :sup:`2` (48 % of the core)
+   * - detailed route
+     - 2,429 violations after four rounds (1,050 metal spacing, 499 and 379 end-of-line rules,
+       246 corner spacing, 140 cut spacing, 115 shorts), 1,545 of them with a supply net
+   * - final report
+     - stopped at the extraction, on 122 faults
+
+The violations are still on M4 at the macro edges. The pins of the register-file macros are 24 nm
+squares on M4 at the edge, between the ends of the macros' own M4 supply stripes, and the router
+cannot reach them without running too close to a stripe. A wider halo does not change that, so the
+next step is the pin access of these macros or fewer of them (for example flops for the smaller
+arrays), not the channel width.
