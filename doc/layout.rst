@@ -203,7 +203,7 @@ the macros about 5.8 um apart and ended the same way:
      - stopped at the extraction, on 122 faults
 
 The violations are still on M4 at the macro edges. The pins of the register-file macros are 24 nm
-squares on M4 at the edge, between the ends of the macros' own M4 supply stripes, and the router
-cannot reach them without running too close to a stripe. A wider halo does not change that, so the
-next step is the pin access of these macros or fewer of them (for example flops for the smaller
-arrays), not the channel width.
+squares on M4 at the edge, between the ends of the macros' own M4 supply stripes, and most
+violations pair a wire to such a pin with the end of a stripe. A wider halo does not change that,
+so the next step is the pin access of these macros or fewer of them (for example flops for the
+smaller arrays), not the channel width.
