@@ -37,6 +37,27 @@ ifeq ($(DESIGN_NAME),bs_slot_buffer)
 export CORE_UTILIZATION = 25
 endif
 
+# The whole block at Z = 16 has about 250,000 cells. With the timing and routability passes its
+# global placement had not ended after 20 minutes, and without them it takes about a minute.
+# Timing is repaired after placement and again after the clock tree.
+ifeq ($(DESIGN_NAME),bs_ldpc_top)
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+endif
+
+# The flow's own repair after the clock tree stops at its cap of 20 % new buffers on the whole
+# block, and syn/cts_repair.tcl then repairs hold and setup again, so only the hook's pass runs.
+ifeq ($(DESIGN_NAME),bs_ldpc_top)
+export SKIP_CTS_REPAIR_TIMING = 1
+endif
+
+# With a halo of 2 um the router left most of its violations on the whole block on M4 at the edges
+# of the register-file macros, whose pins sit between the ends of their own supply stripes. A 5 um
+# halo gives these edges wider channels.
+ifeq ($(DESIGN_NAME),bs_ldpc_top)
+export MACRO_PLACE_HALO = 5 5
+endif
+
 # CLOCK TREE
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
 
