@@ -1,3 +1,4 @@
+rtl/bs_defect_lru.sv
 rtl/bs_defect_tags.sv
 rtl/bs_defect_fill.sv
 rtl/bs_defect_answer.sv

@@ -1,4 +1,4 @@
-// Tag stage of the defect-map cache with line state, miss-status registers and LRU order.
+// Tag stage of the defect-map cache with line state, miss-status registers and waiting lookups.
 module bs_defect_tags
   import bs_pkg::*;
   import bs_defect_pkg::*;
@@ -73,12 +73,10 @@ module bs_defect_tags
   } line_state_e;
 
   typedef logic [LINE_TAG_W-1:0] line_tag_t;
-  typedef logic [WAY_W-1:0] rank_t;  // 0 most recently used
 
   // LINE STATE
   line_state_e [NUM_LINES-1:0]              line_state_q;
   line_tag_t   [NUM_LINES-1:0]              line_tag_q;
-  rank_t       [CACHE_SETS-1:0][CACHE_WAYS-1:0] rank_q;
   logic        [NUM_MSHRS-1:0]              mshr_valid_q;
   entry_addr_t [NUM_MSHRS-1:0]              mshr_addr_q;
   logic                                     hold_q;
@@ -359,64 +357,19 @@ module bs_defect_tags
     end
   end
 
-  // LRU ORDER
-  // A use is applied to the order a cycle late, and the order of the stage's set is read through
-  // that pending use, so the victim choice sees every earlier use.
-  logic                                     touch_q;
-  logic        [SET_W-1:0]                  touch_set_q;
-  logic        [WAY_W-1:0]                  touch_way_q;
-  rank_t       [CACHE_WAYS-1:0]             rank_set;
-  rank_t       [CACHE_WAYS-1:0]             rank_view;
-
-  function automatic rank_t [CACHE_WAYS-1:0] used(rank_t [CACHE_WAYS-1:0] order,
-                                                  logic [WAY_W-1:0] way_used);
-    rank_t [CACHE_WAYS-1:0] result;
-    for (int way = 0; way < CACHE_WAYS; way++) begin
-      result[way] = order[way] < order[way_used] ? order[way] + 1'b1 : order[way];
-    end
-    result[way_used] = '0;
-    return result;
-  endfunction
+  // VICTIM AND FREE REGISTER
+  logic             victim_found;
+  logic [WAY_W-1:0] victim_way;
+  logic [CACHE_WAYS-1:0] way_invalid;
 
   always_comb begin
-    rank_set = '0;
-    for (int index = 0; index < CACHE_SETS; index++) begin
-      rank_set = rank_set | ({(CACHE_WAYS * WAY_W) {stage_set_hot_q[index]}} & rank_q[index]);
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      way_invalid[way] = way_state[way] == LINE_INVALID;
     end
   end
 
-  assign rank_view = (touch_q && touch_set_q == set) ? used(rank_set, touch_way_q) : rank_set;
-
-  // VICTIM AND FREE REGISTER
-  // An invalid way goes first, else the least recently used way that is not pinned.
-  logic             victim_found;
-  logic [WAY_W-1:0] victim_way;
-
+  // Lowest free register
   always_comb begin
-    logic invalid_found;
-    rank_t oldest;
-    invalid_found = 1'b0;
-    victim_found = 1'b0;
-    victim_way = '0;
-    oldest = '0;
-    for (int way = CACHE_WAYS - 1; way >= 0; way--) begin
-      if (way_state[way] == LINE_INVALID && !way_pinned[way]) begin
-        invalid_found = 1'b1;
-        victim_way = WAY_W'(way);
-      end
-    end
-    if (invalid_found) begin
-      victim_found = 1'b1;
-    end else begin
-      for (int way = 0; way < CACHE_WAYS; way++) begin
-        if (!way_pinned[way] && (!victim_found || rank_view[way] > oldest)) begin
-          victim_found = 1'b1;
-          victim_way = WAY_W'(way);
-          oldest = rank_view[way];
-        end
-      end
-    end
-
     mshr_free = 1'b0;
     free_mshr = '0;
     for (int mshr = NUM_MSHRS - 1; mshr >= 0; mshr--) begin
@@ -523,6 +476,20 @@ module bs_defect_tags
       touch_way = victim_way;
     end
   end
+
+  // LRU ORDER
+  bs_defect_lru u_lru (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .set_hot     (stage_set_hot_q),
+      .set         (set),
+      .way_invalid (way_invalid),
+      .way_pinned  (way_pinned),
+      .touch       (touch),
+      .touch_way   (touch_way),
+      .victim_found(victim_found),
+      .victim_way  (victim_way)
+  );
 
   logic stage_load;
 
@@ -650,21 +617,6 @@ module bs_defect_tags
     mshr_write_addr_q <= alloc_addr;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      touch_q <= 1'b0;
-    end else begin
-      touch_q <= touch;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (touch) begin
-      touch_set_q <= set;
-      touch_way_q <= touch_way;
-    end
-  end
-
   // JOIN UPDATE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -725,11 +677,6 @@ module bs_defect_tags
       for (int line = 0; line < NUM_LINES; line++) begin
         line_state_q[line] <= LINE_INVALID;
       end
-      for (int index = 0; index < CACHE_SETS; index++) begin
-        for (int way = 0; way < CACHE_WAYS; way++) begin
-          rank_q[index][way] <= WAY_W'(way);
-        end
-      end
     end else begin
       line_state_q <= line_state_event;
       mshr_valid_q <= mshr_valid_event;
@@ -742,10 +689,6 @@ module bs_defect_tags
       // A dropped entry leaves nothing to protect, so a bad answer holds no line.
       if (answer_start && !answer_bad) begin
         hold_q <= 1'b1;
-      end
-
-      if (touch_q) begin
-        rank_q[touch_set_q] <= used(rank_q[touch_set_q], touch_way_q);
       end
     end
   end
