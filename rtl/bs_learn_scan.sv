@@ -270,6 +270,8 @@ module bs_learn_scan
   // Whether the held column ends this cycle is kept in a register rather than found from the
   // search, because the pop it decides selects every extractor flop. A column popped with at most
   // one lane ends after it, and a column with at most two lanes ends after the take that follows.
+  // The flag has no reset, because every pop that sets extract_valid_q loads it, and it is read
+  // only while extract_valid_q is set.
   function automatic logic [1:0] count_to_three(input logic [Z-1:0] bits);
     logic [Z-1:0][1:0] count;
     logic [2:0] sum;
