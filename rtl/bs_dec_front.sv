@@ -24,7 +24,7 @@ module bs_dec_front
     output logic                       record_advance,  // first edge of a pass takes the loaded record
     output logic                       record_load,
     output logic        [ LAYER_W-1:0] record_load_layer,
-    input  check_t      [       Z-1:0] record_cur,
+    input  check_t      [       Z-1:0] record_current,
     // TO THE CHECK NODE AND THE Q FIFO
     output logic                       pop_start,
     output logic     [EDGE_POS_W-1:0]  pop_last_position,
@@ -200,11 +200,11 @@ module bs_dec_front
 
   always_ff @(posedge clk) begin
     for (int unsigned lane = 0; lane < Z; lane++) begin
-      chosen_q[lane] <= (s3.meta.position == record_cur[lane].record.idx) ?
-          record_cur[lane].record.min2 : record_cur[lane].record.min1;
-      nonzero_q[lane] <= (s3.meta.position == record_cur[lane].record.idx) ?
-          record_cur[lane].record.min1 != '0 : record_cur[lane].record.min2 != '0;
-      total_q[lane] <= record_cur[lane].sign;
+      chosen_q[lane] <= (s3.meta.position == record_current[lane].record.idx) ?
+          record_current[lane].record.min2 : record_current[lane].record.min1;
+      nonzero_q[lane] <= (s3.meta.position == record_current[lane].record.idx) ?
+          record_current[lane].record.min1 != '0 : record_current[lane].record.min2 != '0;
+      total_q[lane] <= record_current[lane].sign;
     end
     sign_s4_q <= sign_q;
   end

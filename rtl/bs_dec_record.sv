@@ -9,7 +9,7 @@ module bs_dec_record
     input  logic                         advance,        // a pass takes the loaded record
     input  logic                         load,           // and the pass after it needs one
     input  logic          [ LAYER_W-1:0] load_layer,
-    output check_t        [       Z-1:0] record_cur,
+    output check_t        [       Z-1:0] record_current,
     output logic                         full,
     output logic          [ LAYER_W-1:0] full_layer,
     // BACK END
@@ -33,7 +33,7 @@ module bs_dec_record
   logic                        landing_q;
   logic     [  QUARTER_W-1:0] landing_quarter_q;
   check_t   [          Z-1:0] record_next_q;
-  check_t   [          Z-1:0] record_cur_q;
+  check_t   [          Z-1:0] record_current_q;
   logic                        writing;
   logic                        reading;
   logic     [  QUARTER_W-1:0] write_quarter;
@@ -99,11 +99,11 @@ module bs_dec_record
       record_next_q[32'(landing_quarter_q)*QUARTER_LANES+:QUARTER_LANES] <= ram_rdata;
     end
     if (advance) begin
-      record_cur_q <= record_next_q;
+      record_current_q <= record_next_q;
     end
   end
 
-  assign record_cur = record_cur_q;
+  assign record_current = record_current_q;
   assign full       = full_q;
   assign full_layer = read_layer_q;
 

@@ -94,7 +94,7 @@ module bs_ldpc_decoder
   logic                           record_advance;
   logic                           record_load;
   logic          [   LAYER_W-1:0] record_load_layer;
-  check_t        [         Z-1:0] record_cur;
+  check_t        [         Z-1:0] record_current;
   logic                           pop_start;
   logic          [EDGE_POS_W-1:0] pop_last_position;
   logic                           s7_valid;
@@ -125,7 +125,7 @@ module bs_ldpc_decoder
       .record_advance   (record_advance),
       .record_load      (record_load),
       .record_load_layer(record_load_layer),
-      .record_cur       (record_cur),
+      .record_current       (record_current),
       .pop_start        (pop_start),
       .pop_last_position(pop_last_position),
       .s7_valid         (s7_valid),
@@ -173,7 +173,7 @@ module bs_ldpc_decoder
       .advance      (record_advance),
       .load         (record_load),
       .load_layer   (record_load_layer),
-      .record_cur   (record_cur),
+      .record_current   (record_current),
       .full         (record_full),
       .full_layer   (record_layer),
       .active       (active),

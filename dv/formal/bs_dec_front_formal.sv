@@ -11,7 +11,7 @@ module bs_dec_front_formal
     input edge_front_t                s1,
     input app_t        [       Z-1:0] app_rdata,
     input logic        [       Z-1:0] sign_rdata,
-    input check_t      [       Z-1:0] record_cur,
+    input check_t      [       Z-1:0] record_current,
     input logic [NUM_PLANES-1:0][Z-1:0] plane_data   // plane words other than the watched bit
 );
 
@@ -54,7 +54,7 @@ module bs_dec_front_formal
       .record_advance   (record_advance),
       .record_load      (record_load),
       .record_load_layer(record_load_layer),
-      .record_cur       (record_cur),
+      .record_current       (record_current),
       .pop_start        (pop_start),
       .pop_last_position(pop_last_position),
       .s7_valid         (s7_valid),
