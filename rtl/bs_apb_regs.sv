@@ -77,8 +77,6 @@ module bs_apb_regs (
   localparam int unsigned STAT_W = 32;
   localparam int unsigned MATRIX_ERROR_W = 4;
   localparam int unsigned NUM_READ_MODES = 3;
-  localparam int unsigned LLR_HARD_W = 8;
-  localparam int unsigned LLR_SOFT2_W = 16;
   localparam int unsigned DEFECT_BASE_LO_W = 23;  // address bits 31:9
   localparam int unsigned DEFECT_BASE_HI_W = 8;  // address bits 39:32
   localparam int unsigned DEFECT_SIZE_W = 5;
@@ -91,9 +89,6 @@ module bs_apb_regs (
   localparam logic [3:0] PROMOTE_RESET = 4'd3;
   localparam logic [3:0] AGE_LIMIT_RESET = 4'd8;
   localparam logic [DEFECT_SIZE_W-1:0] DEFECT_SIZE_RESET = 5'd10;
-  localparam logic [31:0] LLR_HARD_RESET = 32'h000000C4;
-  localparam logic [31:0] LLR_SOFT2_RESET = 32'h0000EA26;
-  localparam logic [31:0] LLR_SOFT3_RESET = 32'hFDCB1345;
 
   // APB STATE
   typedef enum logic [1:0] {
@@ -122,9 +117,6 @@ module bs_apb_regs (
   logic [DEFECT_BASE_HI_W-1:0] defect_base_hi_q;
   logic [DEFECT_SIZE_W-1:0] defect_size_q;
   key_t job_key_q;
-  logic [LLR_HARD_W-1:0] llr_hard_q [4];
-  logic [LLR_SOFT2_W-1:0] llr_soft2_q [4];
-  logic [31:0] llr_soft3_q [4];
   logic matrix_valid_q;
   logic [MATRIX_ERROR_W-1:0] matrix_error_q;
   logic [EDGE_W-1:0] matrix_edges_q;
@@ -177,6 +169,8 @@ module bs_apb_regs (
   logic refused;
   logic write_ok;
   logic [31:0] read_value;
+  logic [31:0] llr_read_value;
+  llr_tables_t llr_tables;
   logic [31:0] irq_enable_image;
   logic [31:0] dec_cfg_image;
   logic [31:0] iter_limits_image;
@@ -368,11 +362,7 @@ module bs_apb_regs (
   always_comb begin
     read_value = '0;
     if (is_llr_table) begin
-      case (llr_mode)
-        READ_HARD: read_value[LLR_HARD_W-1:0] = llr_hard_q[llr_page];
-        READ_SOFT2: read_value[LLR_SOFT2_W-1:0] = llr_soft2_q[llr_page];
-        default: read_value = llr_soft3_q[llr_page];
-      endcase
+      read_value = llr_read_value;
     end else if (is_stat) begin
       read_value = stat_q[stat_index];
     end else begin
@@ -511,25 +501,19 @@ module bs_apb_regs (
   end
 
   // LLR TABLES
-  always_ff @(posedge clk) begin
-    for (int unsigned page = 0; page < 4; page++) begin
-      if (!rst_n) begin
-        llr_hard_q[page]  <= LLR_HARD_RESET[LLR_HARD_W-1:0];
-        llr_soft2_q[page] <= LLR_SOFT2_RESET[LLR_SOFT2_W-1:0];
-        llr_soft3_q[page] <= LLR_SOFT3_RESET;
-      end else if (write_q[WRITE_LLR_TABLE] && (llr_page_q == 2'(page))) begin
-        case (llr_mode_q)
-          READ_HARD: begin
-            llr_hard_q[page] <= LLR_HARD_W'(merge(32'(llr_hard_q[page]), wdata_q, write_mask));
-          end
-          READ_SOFT2: begin
-            llr_soft2_q[page] <= LLR_SOFT2_W'(merge(32'(llr_soft2_q[page]), wdata_q, write_mask));
-          end
-          default: llr_soft3_q[page] <= merge(llr_soft3_q[page], wdata_q, write_mask);
-        endcase
-      end
-    end
-  end
+  bs_regs_llr_tables u_llr_tables (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .write     (write_q[WRITE_LLR_TABLE]),
+      .write_page(llr_page_q),
+      .write_mode(llr_mode_q),
+      .write_data(wdata_q),
+      .write_mask(write_mask),
+      .read_page (llr_page),
+      .read_mode (llr_mode),
+      .read_value(llr_read_value),
+      .tables    (llr_tables)
+  );
 
   // JOB QUEUE
   assign job_push = write_q[WRITE_JOB_SUBMIT];
@@ -663,17 +647,7 @@ module bs_apb_regs (
 
   // CONFIGURATION OUT
   always_comb begin
-    for (int unsigned page = 0; page < 4; page++) begin
-      for (int unsigned entry = 0; entry < 2; entry++) begin
-        cfg.llr_tables[page].hard[entry] = llr_hard_q[page][4*entry+:LLR_W];
-      end
-      for (int unsigned entry = 0; entry < 4; entry++) begin
-        cfg.llr_tables[page].soft2[entry] = llr_soft2_q[page][4*entry+:LLR_W];
-      end
-      for (int unsigned entry = 0; entry < 8; entry++) begin
-        cfg.llr_tables[page].soft3[entry] = llr_soft3_q[page][4*entry+:LLR_W];
-      end
-    end
+    cfg.llr_tables = llr_tables;
     cfg.iter_limit = iter_limit_q;
     cfg.offset = offset_q;
     cfg.early_term = early_term_q;

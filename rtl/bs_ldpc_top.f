@@ -37,6 +37,7 @@ rtl/bs_dec_term.sv
 rtl/bs_ldpc_decoder.sv
 rtl/bs_fifo.sv
 rtl/bs_regs_matrix_check.sv
+rtl/bs_regs_llr_tables.sv
 rtl/bs_apb_regs.sv
 rtl/bs_sched_order.sv
 rtl/bs_job_scheduler.sv
