@@ -6,7 +6,8 @@
 package bs_pkg;
 
   // CODE GEOMETRY
-  localparam int unsigned Z = `BS_Z;  // circulant size and lane count, reduced only for layout and formal
+  // Z is reduced for layout, formal and the reduced-size testbenches.
+  localparam int unsigned Z = `BS_Z;  // circulant size and lane count
   localparam int unsigned NUM_LAYERS = 16;
   localparam int unsigned NUM_COLS = 144;
   localparam int unsigned INFO_COLS = 128;
