@@ -34,7 +34,6 @@ package bs_defect_pkg;
   localparam int unsigned HIT_COUNT_W = 4;
   localparam int unsigned AGE_W = 4;
   localparam int unsigned DEFECT_SIZE_W = 5;
-  localparam int unsigned DEFECT_SIZE_MAX = 20;
   localparam int unsigned HASH_W = 20;
 
   // CACHE GEOMETRY
