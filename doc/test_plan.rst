@@ -191,6 +191,8 @@ Top-level tests
      - learning and mask-step jobs on nine keys of one cache set with slow DRAM, so that prefetches fill and evict the set while the learner holds its line (R3, DR4)
    * - ``learn_two_jobs``
      - learning and mask-step jobs on one codeword, whose commits move counts but keep the promoted set, so every mask expansion overlapping a commit must give the same mask (DR4). Three more rounds run commits that promote a whole entry while a slot joined to the same fill must expand the old one, so that a mixed expansion shows as a mask applied
+   * - ``learn_wait_same_codeword``
+     - two and then three learning jobs on one codeword end their packets while the write response of the first run is held, so that one slot holds the learner and the others wait for it with the same key. Only one run may start, each later run must start from the entry the one before committed, and the third commit promotes the page's stuck cells
    * - ``learn_reset``
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
@@ -231,6 +233,8 @@ Top-level tests
      - a slot and the learner joined to one fill whose last beat arrives while a hit keeps the expander busy. The commit promotes every slot, so the slot must show the old entry's mask (T11)
    * - ``defect_writeback_replace``
      - a lookup joined to a write-back answered OKAY while a hit keeps the expander busy and three misses fill the set, after which the owner must get the new entry (T12)
+   * - ``defect_lookup_held_line``
+     - a job that starts at the mask step is submitted at a sweep of delays after the learner's answer, so that its lookup hits the line the learner holds before the commit. The entry has no promoted slot and the commit promotes them all, so the lookup must decode without the mask and a lookup after the commit with it. At least one lookup must fall between the answer and the first commit beat on the learner's link
    * - ``defect_table_size``
      - every ``DEFECT_SIZE`` from 0 to 20, two reserved sizes and bases that wrap at 2^40, every read address checked (DR11)
    * - ``defect_reset``

@@ -33,6 +33,31 @@ always @(posedge clk) begin
   end
 end
 
+// Cycles of the learner's runs and of its entry accesses through the cache.
+longint joins_learn_start_at[NUM_SLOTS];
+longint joins_learn_done_at[NUM_SLOTS];
+longint joins_learner_answer_at = -1;
+longint joins_commit_start_at = -1;
+bit     joins_commit_open = 1'b0;
+
+always @(posedge clk) begin
+  if (rst_n !== 1'b1) begin
+    joins_commit_open = 1'b0;
+  end else begin
+    if (dut.learn_job_link.start_valid === 1'b1 && dut.learn_job_link.start_ready === 1'b1 &&
+        dut.learn_job_link.start_slot < NUM_SLOTS)
+      joins_learn_start_at[dut.learn_job_link.start_slot] = cycle;
+    if (dut.learn_job_link.done_valid === 1'b1 && dut.learn_job_link.done_slot < NUM_SLOTS)
+      joins_learn_done_at[dut.learn_job_link.done_slot] = cycle;
+    if (dut.learn_entry_link.answer_valid === 1'b1) joins_learner_answer_at = cycle;
+    if (dut.learn_entry_link.commit_valid === 1'b1 && dut.learn_entry_link.commit_ready === 1'b1)
+    begin
+      if (!joins_commit_open) joins_commit_start_at = cycle;
+      joins_commit_open = dut.learn_entry_link.commit_last !== 1'b1;
+    end
+  end
+end
+
 // HELPERS
 // Cycle of beat n of the latest packets of a TID, or -1.
 function automatic longint joins_beat_at(logic [TID_W-1:0] tid, int unsigned n);
@@ -578,6 +603,129 @@ task automatic test_flow_order_tie();
   flow_finish();
 endtask
 
+// Learning jobs on one codeword finish their packets while the learner is busy with the first
+// of them, whose write response is held, so that two and then three slots of one key wait for or
+// hold the learner at once. Each run must start from the entry the run before it committed, and
+// the third commit promotes the page's stuck cells.
+task automatic test_learn_wait_same_codeword();
+  logic [29:0]   key;
+  int unsigned   position[$];
+  int            index[$];
+  int            job;
+  int            first;
+  int unsigned   writes_before;
+  logic [31:0]   status;
+  defect_entry_t entry;
+  joins_setup();
+  for (int round = 0; round < 2; round++) begin
+    key = flow_new_key();
+    learn_page(key, 51 + round, 6, 0, position);
+    writes_before = dram.write_log.size();
+    dram.hold_responses = 1'b1;
+    index.delete();
+    for (int n = 0; n < round + 2; n++) begin
+      learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, job);
+      index.push_back(job);
+    end
+
+    // every packet ends while the first run waits for its write response
+    foreach (index[n])
+    `JOINS_WAIT(model.jobs[index[n]].state == JOB_DONE, 400_000, "packet of a learning job")
+    `JOINS_WAIT(dram.write_log.size() > writes_before, 100_000, "write burst of the first run")
+    wait_cycles(200);
+    first = -1;
+    foreach (index[n]) begin
+      int slot = model.jobs[index[n]].slot;
+      if (joins_learn_start_at[slot] > model.jobs[index[n]].submit_cycle) begin
+        if (first >= 0) tb_error("two learner runs started while the first waits for its response");
+        first = n;
+      end
+    end
+    if (first < 0) tb_error("no learner run started");
+    if (dram.write_log.size() != writes_before + 1)
+      tb_error($sformatf("%0d write bursts while the first response is held",
+                         dram.write_log.size() - writes_before));
+    reg_read_ok(ADDR_STATUS, status);
+    if (!status[2]) tb_error("STATUS.BUSY clear while learning jobs wait");
+    $display("same codeword: %0d jobs done, the run of job %0d holds the learner", index.size(),
+             index[first]);
+    dram.hold_responses = 1'b0;
+    learn_wait_idle();
+
+    foreach (index[n]) learn_expect_job(index[n], STATUS_OK, 1'b1, "learning job of one codeword");
+    entry = learn_image(key);
+    if (entry.count != position.size() || entry.next_column != index.size())
+      tb_error($sformatf("after %0d runs the entry is %s", index.size(), learn_describe(entry)));
+    foreach (position[i])
+    learn_expect_slot(entry, position[i], !learn_data_bit(key, position[i]), index.size(), 0,
+                      "runs in turn");
+    learn_expect_dram(key);
+    if (joins_writes_to(model.key_entry_address(key)) != index.size())
+      tb_error($sformatf("%0d write-backs for %0d runs",
+                         joins_writes_to(model.key_entry_address(key)), index.size()));
+  end
+
+  // the last round promoted every stuck cell, so a read that fails unmasked decodes masked
+  reg_write_ok(ADDR_ITER_LIMITS, learn_limits(1'b1));
+  learn_submit(key, STEP_SOFT3, STEP_MASK, 1'b0, job);
+  learn_wait_idle();
+  joins_expect_masked(job, "read after the promoting run");
+  reg_write_ok(ADDR_ITER_LIMITS, learn_limits());
+  flow_finish();
+endtask
+
+// A job that starts at the mask step looks up a codeword whose line the learner holds between its
+// answer and its commit. The entry has no promoted slot and the commit promotes every slot, so
+// the lookup must hit the held line and expand the entry as it was, without the mask, while a
+// lookup after the commit gets the mask.
+task automatic test_defect_lookup_held_line();
+  logic [29:0] key;
+  int unsigned position[$];
+  int          learner;
+  int          early;
+  int          late;
+  int          slot;
+  longint      submitted;
+  longint      answer;
+  int unsigned met = 0;
+  joins_setup();
+  for (int round = 0; round < 4; round++) begin
+    key = flow_new_key();
+    learn_page(key, 61 + round, 6, 0, position);
+    learn_preload(joins_almost_promoted(key, position, model.promote_level() - 1));
+    submitted = cycle;
+    learn_submit(key, STEP_HARD, STEP_SOFT2, 1'b1, learner);
+    `JOINS_WAIT(joins_learner_answer_at > submitted, 400_000, "answer to the learner")
+    answer = joins_learner_answer_at;
+    wait_cycles(16 * round);
+    submitted = cycle;
+    learn_submit(key, STEP_MASK, STEP_MASK, 1'b0, early);
+    `JOINS_WAIT(model.jobs[early].slot >= 0, 100_000, "slot for the mask job")
+    slot = model.jobs[early].slot;
+    `JOINS_WAIT(joins_lookup_at[slot] >= submitted, 100_000, "lookup of the mask job")
+    `JOINS_WAIT(joins_commit_start_at > answer, 100_000, "commit of the learner")
+    $display("held line: lookup %0d cycles after the learner's answer, %0d before its commit",
+             joins_lookup_at[slot] - answer, joins_commit_start_at - joins_lookup_at[slot]);
+    if (joins_lookup_at[slot] > answer + ENTRY_BEATS &&
+        joins_lookup_at[slot] + 4 < joins_commit_start_at)
+      met++;
+    learn_wait_idle();
+    joins_expect(learner, STATUS_OK, 1'b0, 1'b0, 1'b1, "learning job");
+    joins_expect(early, STATUS_OK, 1'b0, 1'b0, 1'b0, "mask job before the commit");
+    if (learn_image(key).slots[0].hits != model.promote_level())
+      tb_error("the learner's commit did not promote the entry");
+    learn_expect_dram(key);
+
+    learn_submit(key, STEP_MASK, STEP_MASK, 1'b0, late);
+    learn_wait_idle();
+    joins_expect(late, STATUS_OK, 1'b1, 1'b0, 1'b0, "mask job after the commit");
+    joins_expect_counts("lookups of a held line");
+  end
+  if (met == 0) tb_error("no lookup reached the held line between the answer and the commit");
+  $display("held line: %0d of 4 lookups between the learner's answer and its commit", met);
+  flow_finish();
+endtask
+
 `BS_TEST("defect_shared_commit", test_defect_shared_commit)
 `BS_TEST("defect_fill_end_lookup", test_defect_fill_end_lookup)
 `BS_TEST("defect_bad_fill_owners", test_defect_bad_fill_owners)
@@ -586,3 +734,5 @@ endtask
 `BS_TEST("defect_commit_waits_owner", test_defect_commit_waits_owner)
 `BS_TEST("defect_writeback_replace", test_defect_writeback_replace)
 `BS_TEST("flow_order_tie", test_flow_order_tie)
+`BS_TEST("learn_wait_same_codeword", test_learn_wait_same_codeword)
+`BS_TEST("defect_lookup_held_line", test_defect_lookup_held_line)
