@@ -178,7 +178,7 @@ A transfer is judged on the state of the block in its setup cycle, and a read re
      - ``VERSION``
      - RO
      - 
-     - 0x00010000
+     - [31:16] ``MAJOR`` (reset 1), [15:0] ``MINOR`` (reset 0), so that it reads 0x00010000 for version 1.0
    * - 0x008
      - ``STATUS``
      - RO

@@ -4,33 +4,33 @@
 #include <stdint.h>
 
 /* REGISTER OFFSETS */
-#define BS_REG_ID               0x000u
-#define BS_REG_VERSION          0x004u
-#define BS_REG_STATUS           0x008u
-#define BS_REG_IRQ_STATUS       0x00Cu
-#define BS_REG_IRQ_ENABLE       0x010u
-#define BS_REG_DEC_CFG          0x014u
-#define BS_REG_ITER_LIMITS      0x018u
-#define BS_REG_ERASED_THRESHOLD 0x01Cu
-#define BS_REG_SENSE_TIMEOUT    0x020u
-#define BS_REG_LEARN_CFG        0x024u
-#define BS_REG_DEFECT_BASE_LO   0x028u
-#define BS_REG_DEFECT_BASE_HI   0x02Cu
-#define BS_REG_DEFECT_SIZE      0x030u
-#define BS_REG_JOB_KEY          0x040u
-#define BS_REG_JOB_SUBMIT       0x044u
-#define BS_REG_CPL_HEAD         0x048u
-#define BS_REG_CPL_POP          0x04Cu
-#define BS_REG_MATRIX_COMMIT    0x050u
-#define BS_REG_MATRIX_STATUS    0x054u
-#define BS_REG_LLR_TABLE(page_type, mode) (0x080u + 16u * (page_type) + 4u * (mode))
-#define BS_REG_STAT(n)          (0x100u + 4u * (n))
-#define BS_REG_STAT_CLEAR       0x140u
-#define BS_REG_MATRIX(e)        (0x1000u + 4u * (e))
+#define BS_REG_ID               0x000u               /* RO */
+#define BS_REG_VERSION          0x004u               /* RO */
+#define BS_REG_STATUS           0x008u               /* RO */
+#define BS_REG_IRQ_STATUS       0x00Cu               /* RO/W1C */
+#define BS_REG_IRQ_ENABLE       0x010u               /* RW */
+#define BS_REG_DEC_CFG          0x014u               /* RW, locked */
+#define BS_REG_ITER_LIMITS      0x018u               /* RW, locked */
+#define BS_REG_ERASED_THRESHOLD 0x01Cu               /* RW, locked */
+#define BS_REG_SENSE_TIMEOUT    0x020u               /* RW, locked */
+#define BS_REG_LEARN_CFG        0x024u               /* RW, locked */
+#define BS_REG_DEFECT_BASE_LO   0x028u               /* RW, locked */
+#define BS_REG_DEFECT_BASE_HI   0x02Cu               /* RW, locked */
+#define BS_REG_DEFECT_SIZE      0x030u               /* RW, locked */
+#define BS_REG_JOB_KEY          0x040u               /* RW */
+#define BS_REG_JOB_SUBMIT       0x044u               /* WO */
+#define BS_REG_CPL_HEAD         0x048u               /* RO */
+#define BS_REG_CPL_POP          0x04Cu               /* WO */
+#define BS_REG_MATRIX_COMMIT    0x050u               /* WO */
+#define BS_REG_MATRIX_STATUS    0x054u               /* RO */
+#define BS_REG_LLR_TABLE(page_type, mode) (0x080u + 16u * (page_type) + 4u * (mode)) /* RW, locked */
+#define BS_REG_STAT(n)          (0x100u + 4u * (n))  /* RO */
+#define BS_REG_STAT_CLEAR       0x140u               /* WO */
+#define BS_REG_MATRIX(e)        (0x1000u + 4u * (e)) /* RW */
 
 /* CONSTANTS */
 #define BS_ID_VALUE             0x42534C44u
-#define BS_VERSION_VALUE        0x00010000u
+#define BS_VERSION_VALUE        0x00010000u /* 1.0 */
 #define BS_JOB_QUEUE_DEPTH      16u
 #define BS_CPL_QUEUE_DEPTH      16u
 #define BS_MATRIX_ENTRIES       640u
@@ -48,12 +48,20 @@
 #define BS_STATUS_CPL_LEVEL_SHIFT  16u
 #define BS_STATUS_CPL_LEVEL_MASK   (0x1Fu << BS_STATUS_CPL_LEVEL_SHIFT)
 
+/* VERSION */
+#define BS_VERSION_MINOR_SHIFT  0u
+#define BS_VERSION_MINOR_MASK   (0xFFFFu << BS_VERSION_MINOR_SHIFT)
+#define BS_VERSION_MAJOR_SHIFT  16u
+#define BS_VERSION_MAJOR_MASK   (0xFFFFu << BS_VERSION_MAJOR_SHIFT)
+
 /* IRQ_STATUS AND IRQ_ENABLE */
 #define BS_IRQ_CPL_PENDING  (1u << 0) /* read only, completion queue not empty */
 #define BS_IRQ_MATRIX_ERROR (1u << 1) /* sticky, write one to clear */
 #define BS_IRQ_SENSE_ERROR  (1u << 2) /* sticky, write one to clear */
 #define BS_IRQ_DEFECT_ERROR (1u << 3) /* sticky, write one to clear */
 #define BS_IRQ_ALL          0xFu
+#define BS_IRQ_ENABLE_MASK  BS_IRQ_ALL
+#define BS_IRQ_ENABLE_RESET 0u
 
 /* DEC_CFG */
 #define BS_DEC_CFG_OFFSET_SHIFT  0u
@@ -90,11 +98,14 @@
 /* DEFECT TABLE */
 #define BS_DEFECT_BASE_LO_MASK   0xFFFFFE00u /* address bits 31:9 */
 #define BS_DEFECT_BASE_HI_MASK   0x000000FFu /* address bits 39:32 */
+#define BS_DEFECT_BASE_LO_RESET  0u
+#define BS_DEFECT_BASE_HI_RESET  0u
 #define BS_DEFECT_SIZE_MASK      0x1Fu       /* log2 of the entry count, 0 to 20 */
 #define BS_DEFECT_SIZE_MAX       20u
 #define BS_DEFECT_SIZE_RESET     10u
 
 /* JOB_KEY */
+#define BS_JOB_KEY_MASK            0x3FFFFFFFu
 #define BS_JOB_KEY_CODEWORD_SHIFT  0u
 #define BS_JOB_KEY_CODEWORD_MASK   (0x3u << BS_JOB_KEY_CODEWORD_SHIFT)
 #define BS_JOB_KEY_PAGE_SHIFT      2u
@@ -103,6 +114,7 @@
 #define BS_JOB_KEY_BLOCK_MASK      (0xFFFu << BS_JOB_KEY_BLOCK_SHIFT)
 #define BS_JOB_KEY_DIE_SHIFT       26u
 #define BS_JOB_KEY_DIE_MASK        (0xFu << BS_JOB_KEY_DIE_SHIFT)
+#define BS_JOB_KEY_RESET           0u
 #define BS_JOB_KEY(die, block, page, codeword)                         \
   ((((uint32_t)(die) << BS_JOB_KEY_DIE_SHIFT) & BS_JOB_KEY_DIE_MASK) |     \
    (((uint32_t)(block) << BS_JOB_KEY_BLOCK_SHIFT) & BS_JOB_KEY_BLOCK_MASK) | \
