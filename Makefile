@@ -55,7 +55,7 @@ PATCH_FAULTS := dv/tb_cache/patch_faults.tsv
 UNIT ?=
 IDS ?=
 
-.PHONY: help lint lint-verilator lint-slang lint-format format elab test synth mutants mutants-draw \
+.PHONY: help lint lint-verilator lint-slang lint-format lint-regs format elab test synth mutants mutants-draw \
 	coverage fer fer-rules mask-fer mask-fer-sweep formal pnr gate-sim model tool-versions tool-commands \
 	patch-faults clean
 
@@ -79,7 +79,7 @@ help:
 	@echo "make tool-versions     versions of the EDA tools"
 
 # LINT
-lint: lint-verilator lint-slang lint-format
+lint: lint-verilator lint-slang lint-format lint-regs
 
 # Every list is checked before the target fails, so one run shows all findings.
 lint-verilator:
@@ -110,6 +110,12 @@ lint-format:
 	    || { echo "format check failed: $$file"; status=1; }; \
 	done; \
 	exit $$status
+
+# The firmware's register header against the interface note's register map and the register
+# model of the testbenches.
+lint-regs:
+	$(PYTHON) dv/regs_header.py --header sw/bs_ldpc_regs.h --note doc/interface.rst \
+	  --model dv/model/bs_ref_regs_pkg.sv --package rtl/bs_pkg.sv
 
 format:
 	@for file in $(FORMAT_FILES); do \

@@ -279,6 +279,11 @@ Two more checks run in every top-level test.
 
 The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
 
+Register header
+---------------
+
+``make lint`` holds the firmware's header ``sw/bs_ldpc_regs.h`` to the interface note with ``dv/regs_header.py`` (step ``lint-regs``), which needs no simulator. From the register map and the tables of jobs, completion entries, statistics and matrix checks it compares with the header every register's offset and strides, access and lock, the position and width of every field, the reset value of every writable register and of ``ID`` and ``VERSION``, the statistic numbers, the status and matrix error codes, and the ranges of ``DEFECT_SIZE``, the statistics and the matrix window. Against the register model of the testbenches it compares the offsets, the access and lock of each register, the field masks and reset values of the writable registers, the ``STATUS`` and ``IRQ_STATUS`` bits, ``ID``, ``VERSION`` and the statistic numbers of ``bs_pkg``. A header macro that is neither compared nor on the script's list of helpers fails the check, so that a new field cannot pass unread. ``regs_reset_values`` reads ``VERSION`` over APB and expects 0x00010000, version 1.0.
+
 Coverage
 --------
 
