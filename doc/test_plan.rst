@@ -293,11 +293,11 @@ Coverage is collected from the Verilator half of ``make test``, so the suite run
 - every line and arm in the exclusion file ``dv/coverage_exclusions.txt`` must still exist, and each has its reason there,
 - every cover point in the table below must be hit at least once.
 
-It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also fails when a test of the list left no data file, when a file of the shipped build that holds a module has no point in the data, and on a line of the data that it cannot parse, because each of these would otherwise shrink the count without a trace. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them.
+It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also fails when a test of the list left no data file, when a file of the shipped build that holds a module has no point in the data, and on a line of the data that it cannot parse, because each of these would otherwise shrink the count without a trace. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them. The top's own file (``bs_ldpc_top.sv``) holds only continuous assignments and instances, on which Verilator places no point, so it is listed in the exclusion file and not expected in the data.
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` is not yet part of CI, because two cover points are not hit. The Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit, and with the data of ``cache_stale_sweep`` added, which was written after that run, 98.9% of branches and 58 of 60 points. The file with the lowest line figure is ``bs_crc32_128.sv`` (11 of 33, its update-matrix functions), and the lowest branch figure is that of the scheduler (89 of 99). The points not hit are ``meet_learn_same_codeword`` and ``meet_lookup_held_line``.
+``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. The Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit, and with the data of ``cache_stale_sweep`` added, which was written after that run, 98.9% of branches and 58 of 60 points. The file with the lowest line figure is ``bs_crc32_128.sv`` (11 of 33, its update-matrix functions), and the lowest branch figure is that of the scheduler (89 of 99). The two points that run missed, ``meet_learn_same_codeword`` and ``meet_lookup_held_line``, are hit by ``learn_wait_same_codeword`` and ``defect_lookup_held_line``, which were added after it and have run only on their own.
 
 Cover points
 ------------
