@@ -191,6 +191,8 @@ Top-level tests
      - learning and mask-step jobs on nine keys of one cache set with slow DRAM, so that prefetches fill and evict the set while the learner holds its line (R3, DR4)
    * - ``learn_two_jobs``
      - learning and mask-step jobs on one codeword, whose commits move counts but keep the promoted set, so every mask expansion overlapping a commit must give the same mask (DR4). Three more rounds run commits that promote a whole entry while a slot joined to the same fill must expand the old one, so that a mixed expansion shows as a mask applied
+   * - ``learn_wait_same_codeword``
+     - two and then three learning jobs on one codeword end their packets while the write response of the first run is held, so that one slot holds the learner and the others wait for it with the same key. Only one run may start, each later run must start from the entry the one before committed, and the third commit promotes the page's stuck cells
    * - ``learn_reset``
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
@@ -231,6 +233,8 @@ Top-level tests
      - a slot and the learner joined to one fill whose last beat arrives while a hit keeps the expander busy. The commit promotes every slot, so the slot must show the old entry's mask (T11)
    * - ``defect_writeback_replace``
      - a lookup joined to a write-back answered OKAY while a hit keeps the expander busy and three misses fill the set, after which the owner must get the new entry (T12)
+   * - ``defect_lookup_held_line``
+     - a job that starts at the mask step is submitted at a sweep of delays after the learner's answer, so that its lookup hits the line the learner holds before the commit. The entry has no promoted slot and the commit promotes them all, so the lookup must decode without the mask and a lookup after the commit with it. At least one lookup must fall between the answer and the first commit beat on the learner's link
    * - ``defect_table_size``
      - every ``DEFECT_SIZE`` from 0 to 20, two reserved sizes and bases that wrap at 2^40, every read address checked (DR11)
    * - ``defect_reset``
@@ -275,6 +279,11 @@ Two more checks run in every top-level test.
 
 The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
 
+Register header
+---------------
+
+``make lint`` holds the firmware's header ``sw/bs_ldpc_regs.h`` to the interface note with ``dv/regs_header.py`` (step ``lint-regs``), which needs no simulator. From the register map and the tables of jobs, completion entries, statistics and matrix checks it compares with the header every register's offset and strides, access and lock, the position and width of every field, the reset value of every writable register and of ``ID`` and ``VERSION``, the statistic numbers, the status and matrix error codes, and the ranges of ``DEFECT_SIZE``, the statistics and the matrix window. Against the register model of the testbenches it compares the offsets, the access and lock of each register, the field masks and reset values of the writable registers, the ``STATUS`` and ``IRQ_STATUS`` bits, ``ID``, ``VERSION`` and the statistic numbers of ``bs_pkg``. A header macro that is neither compared nor on the script's list of helpers fails the check, so that a new field cannot pass unread. ``regs_reset_values`` reads ``VERSION`` over APB and expects 0x00010000, version 1.0.
+
 Coverage
 --------
 
@@ -284,11 +293,11 @@ Coverage is collected from the Verilator half of ``make test``, so the suite run
 - every line and arm in the exclusion file ``dv/coverage_exclusions.txt`` must still exist, and each has its reason there,
 - every cover point in the table below must be hit at least once.
 
-It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also fails when a test of the list left no data file, when a file of the shipped build that holds a module has no point in the data, and on a line of the data that it cannot parse, because each of these would otherwise shrink the count without a trace. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them.
+It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also fails when a test of the list left no data file, when a file of the shipped build that holds a module has no point in the data, and on a line of the data that it cannot parse, because each of these would otherwise shrink the count without a trace. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them. The top's own file (``bs_ldpc_top.sv``) holds only continuous assignments and instances, on which Verilator places no point, so it is listed in the exclusion file and not expected in the data.
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` is not yet part of CI, because two cover points are not hit. The Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit, and with the data of ``cache_stale_sweep`` added, which was written after that run, 98.9% of branches and 58 of 60 points. In that run the file with the lowest line figure was ``bs_crc32_128.sv`` (11 of 33). The 22 lines it missed are in the constant functions that build its update matrices, which run only during elaboration, so they are now in the exclusion file and the figures above were taken before that. The lowest branch figure is that of the scheduler (89 of 99). The points not hit are ``meet_learn_same_codeword`` and ``meet_lookup_held_line``.
+``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. Before the last tests were added, the Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit. In that run the file with the lowest line figure was ``bs_crc32_128.sv`` (11 of 33). The 22 lines it missed are in the constant functions that build its update matrices, which run only during elaboration, so they are now in the exclusion file. The lowest branch figure was that of the scheduler (89 of 99). The two points that run missed, ``meet_learn_same_codeword`` and ``meet_lookup_held_line``, are hit by ``learn_wait_same_codeword`` and ``defect_lookup_held_line``.
 
 Cover points
 ------------
