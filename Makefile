@@ -16,6 +16,7 @@ LINT_LISTS := $(TOP_LIST) $(wildcard rtl/bs_ldpc_decoder.f)
 VERILATOR ?= verilator
 SLANG ?= slang
 VERIBLE_FORMAT ?= verible-verilog-format
+VERIBLE_SYNTAX ?= verible-verilog-syntax
 WAIVERS := rtl/lint_waivers.vlt
 # Fixtures come from elsewhere and keep their own format.
 FORMAT_FILES = $(sort $(shell find rtl dv -path dv/tests/fixtures -prune -o \
@@ -103,10 +104,14 @@ lint-slang:
 	done; \
 	exit $$status
 
+# The formatter leaves a file it cannot parse alone and still exits 0, so every file is parsed
+# first.
 lint-format:
 	@echo "format check of $(words $(FORMAT_FILES)) files"
 	@status=0; \
 	for file in $(FORMAT_FILES); do \
+	  $(VERIBLE_SYNTAX) "$$file" >/dev/null 2>&1 \
+	    || { echo "format check cannot parse: $$file"; status=1; continue; }; \
 	  $(VERIBLE_FORMAT) --flagfile=.verible-format-flags --verify "$$file" >/dev/null 2>&1 \
 	    || { echo "format check failed: $$file"; status=1; }; \
 	done; \

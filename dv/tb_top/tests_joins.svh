@@ -394,6 +394,7 @@ endtask
 // the hit's lookup.
 task automatic joins_commit_against_owner(input int source, input int unsigned delay);
   logic [29:0] key;
+  defect_entry_t committed;
   logic [29:0] cached;
   logic [39:0] address;
   int unsigned position[$];
@@ -438,7 +439,8 @@ task automatic joins_commit_against_owner(input int source, input int unsigned d
   joins_expect(joined, STATUS_OK, 1'b0, 1'b0, 1'b0, "slot joined with the learner");
   joins_expect(learner, STATUS_OK, 1'b0, 1'b0, 1'b1, "learner joined with a slot");
   joins_expect(other, STATUS_OK, 1'b1, 1'b0, 1'b0, "hit in the expander");
-  if (learn_image(key).slots[0].hits != model.promote_level())
+  committed = learn_image(key);
+  if (committed.slots[0].hits != model.promote_level())
     tb_error("the learner's commit did not promote the entry");
   learn_expect_dram(key);
   if (defect_reads_of(address) != 1)
@@ -630,7 +632,7 @@ task automatic test_learn_wait_same_codeword();
 
     // every packet ends while the first run waits for its write response
     foreach (index[n])
-    `JOINS_WAIT(model.jobs[index[n]].state == JOB_DONE, 400_000, "packet of a learning job")
+      `JOINS_WAIT(model.jobs[index[n]].state == JOB_DONE, 400_000, "packet of a learning job")
     `JOINS_WAIT(dram.write_log.size() > writes_before, 100_000, "write burst of the first run")
     wait_cycles(200);
     first = -1;
@@ -643,8 +645,10 @@ task automatic test_learn_wait_same_codeword();
     end
     if (first < 0) tb_error("no learner run started");
     if (dram.write_log.size() != writes_before + 1)
-      tb_error($sformatf("%0d write bursts while the first response is held",
-                         dram.write_log.size() - writes_before));
+      tb_error(
+          $sformatf(
+          "%0d write bursts while the first response is held", dram.write_log.size() - writes_before
+          ));
     reg_read_ok(ADDR_STATUS, status);
     if (!status[2]) tb_error("STATUS.BUSY clear while learning jobs wait");
     $display("same codeword: %0d jobs done, the run of job %0d holds the learner", index.size(),
@@ -661,8 +665,13 @@ task automatic test_learn_wait_same_codeword();
                       "runs in turn");
     learn_expect_dram(key);
     if (joins_writes_to(model.key_entry_address(key)) != index.size())
-      tb_error($sformatf("%0d write-backs for %0d runs",
-                         joins_writes_to(model.key_entry_address(key)), index.size()));
+      tb_error($sformatf(
+               "%0d write-backs for %0d runs",
+               joins_writes_to(
+                   model.key_entry_address(key)
+               ),
+               index.size()
+               ));
   end
 
   // the last round promoted every stuck cell, so a read that fails unmasked decodes masked
@@ -680,6 +689,7 @@ endtask
 // lookup after the commit gets the mask.
 task automatic test_defect_lookup_held_line();
   logic [29:0] key;
+  defect_entry_t committed;
   int unsigned position[$];
   int          learner;
   int          early;
@@ -712,7 +722,8 @@ task automatic test_defect_lookup_held_line();
     learn_wait_idle();
     joins_expect(learner, STATUS_OK, 1'b0, 1'b0, 1'b1, "learning job");
     joins_expect(early, STATUS_OK, 1'b0, 1'b0, 1'b0, "mask job before the commit");
-    if (learn_image(key).slots[0].hits != model.promote_level())
+    committed = learn_image(key);
+    if (committed.slots[0].hits != model.promote_level())
       tb_error("the learner's commit did not promote the entry");
     learn_expect_dram(key);
 
