@@ -1,4 +1,6 @@
-bind bs_stuck_learner bs_stuck_learner_checker u_stuck_learner_checker (
+bind bs_stuck_learner bs_stuck_learner_checker #(
+    .SORT_KEY_W(SORT_KEY_W)
+) u_stuck_learner_checker (
     .clk           (clk),
     .rst_n         (rst_n),
     .start_valid   (job.start_valid),
@@ -6,6 +8,7 @@ bind bs_stuck_learner bs_stuck_learner_checker u_stuck_learner_checker (
     .start_slot    (job.start_slot),
     .start_key     (job.start_key),
     .done_valid    (job.done_valid),
+    .done_slot     (job.done_slot),
     .done_learned  (job.done_learned),
     .lookup_valid  (entry.lookup_valid),
     .lookup_ready  (entry.lookup_ready),
@@ -24,5 +27,19 @@ bind bs_stuck_learner bs_stuck_learner_checker u_stuck_learner_checker (
     .stat_error    (stat_event[STAT_LEARN_ERRORS]),
     .slot_en       (slot.en),
     .slot_we       (slot.we),
-    .slot_addr     (slot.addr)
+    .slot_slot     (slot.slot),
+    .slot_addr     (slot.addr),
+    .found_valid    (found_valid),
+    .found_position (found_position),
+    .new_full       (new_full),
+    .new_count      (new_count),
+    .alive_count    (alive_count),
+    .candidate_valid(candidate_valid),
+    .candidate_key  (candidate_key),
+    .scan_start     (scan_start_q),
+    .select_start   (select_start_q),
+    .merge_start    (merge_start_q),
+    .merge_keep     (merge_keep),
+    .merged_slot    (merged_slot),
+    .merged_count   (merged_count)
 );

@@ -2,7 +2,9 @@
 module bs_stuck_learner_checker
   import bs_pkg::*;
   import bs_defect_pkg::*;
-(
+#(
+    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
+) (
     input logic                    clk,
     input logic                    rst_n,
     input logic                    start_valid,
@@ -10,6 +12,7 @@ module bs_stuck_learner_checker
     input logic [      SLOT_W-1:0] start_slot,
     input key_t                    start_key,
     input logic                    done_valid,
+    input logic [      SLOT_W-1:0] done_slot,
     input logic                    done_learned,
     input logic                    lookup_valid,
     input logic                    lookup_ready,
@@ -28,7 +31,22 @@ module bs_stuck_learner_checker
     input logic                    stat_error,
     input logic                    slot_en,
     input logic                    slot_we,
-    input logic [       COL_W-1:0] slot_addr
+    input logic [      SLOT_W-1:0] slot_slot,
+    input logic [       COL_W-1:0] slot_addr,
+
+    input logic                                          found_valid,
+    input logic [                      POSITION_W-1:0]   found_position,
+    input logic                                          new_full,
+    input logic [                    SLOT_COUNT_W-1:0]   new_count,
+    input logic [                    SLOT_COUNT_W-1:0]   alive_count,
+    input logic [   2*ENTRY_SLOTS-1:0]                   candidate_valid,
+    input logic [   2*ENTRY_SLOTS-1:0][SORT_KEY_W-1:0]   candidate_key,
+    input logic                                          scan_start,
+    input logic                                          select_start,
+    input logic                                          merge_start,
+    input logic [   2*ENTRY_SLOTS-1:0]                   merge_keep,
+    input defect_slot_t [ENTRY_SLOTS-1:0]                merged_slot,
+    input logic [                    SLOT_COUNT_W-1:0]   merged_count
 );
 
   // From the entry's arrival to the first commit beat or the abandon, the learner works without
@@ -54,6 +72,7 @@ module bs_stuck_learner_checker
   logic   [BEAT_INDEX_W:0] beats_out_q;
 
   key_t   job_key_q;
+  logic   [SLOT_W-1:0] job_slot_q;
   logic start;
   logic lookup;
   logic commit_beat;
@@ -63,7 +82,10 @@ module bs_stuck_learner_checker
   assign commit_beat = commit_valid && commit_ready;
 
   always_ff @(posedge clk) begin
-    if (start) job_key_q <= start_key;
+    if (start) begin
+      job_key_q  <= start_key;
+      job_slot_q <= start_slot;
+    end
   end
 
   // HANDSHAKES
@@ -218,11 +240,118 @@ module bs_stuck_learner_checker
       stat_error == (done_valid && committed_q && !learned_q))
   else $error("learner statistics pulse out of step");
 
+  // The learner reads and reports only the slot of its own run, which the scheduler relies on.
+  done_slot_of_run :
+  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> done_slot == job_slot_q)
+  else
+    $error(
+        "learner done for slot %0d, run was for slot %0d", $sampled(done_slot), $sampled(job_slot_q)
+    );
+
   // SLOT PORT
   slot_reads_in_job :
   assert property (@(posedge clk) disable iff (!rst_n)
       slot_en |-> !slot_we && 32'(slot_addr) < NUM_COLS && phase_q == PH_ENTRY)
   else $error("learner slot access outside its scan or out of range");
+
+  slot_of_run :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_en |-> slot_slot == job_slot_q)
+  else
+    $error(
+        "learner read slot %0d during a run for slot %0d", $sampled(slot_slot), $sampled(job_slot_q)
+    );
+
+  // LISTS
+  // Candidates 0 to 63 are the old slots and 64 to 127 the new list, and every key ends in the
+  // inverted position. The functions take the lists as arguments so that they see sampled values.
+  typedef logic [2*ENTRY_SLOTS-1:0][SORT_KEY_W-1:0] key_list_t;
+
+  function automatic logic stored(logic [POSITION_W-1:0] position, logic [2*ENTRY_SLOTS-1:0] valid,
+                                  key_list_t key);
+    for (int index = 0; index < 2 * ENTRY_SLOTS; index++) begin
+      if (valid[index] && ~key[index][POSITION_W-1:0] == position) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic candidates_unique(logic [2*ENTRY_SLOTS-1:0] valid, key_list_t key);
+    for (int first = 0; first < 2 * ENTRY_SLOTS; first++) begin
+      for (int second = first + 1; second < 2 * ENTRY_SLOTS; second++) begin
+        if (valid[first] && valid[second] &&
+            key[first][POSITION_W-1:0] == key[second][POSITION_W-1:0]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic merged_ascending(defect_slot_t [ENTRY_SLOTS-1:0] slots,
+                                            logic [SLOT_COUNT_W-1:0] count);
+    for (int index = 1; index < ENTRY_SLOTS; index++) begin
+      if (index < 32'(count) && slots[index].position <= slots[index-1].position) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // The alive count and the merged list are loaded at the scan and the merge start.
+  logic listed_q;
+  logic merged_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      listed_q <= 1'b0;
+      merged_q <= 1'b0;
+    end else begin
+      if (scan_start) listed_q <= 1'b1;
+      if (merge_start) merged_q <= 1'b1;
+    end
+  end
+
+  insert_unstored :
+  assert property (@(posedge clk) disable iff (!rst_n) found_valid && !new_full |-> !stored(
+      found_position, candidate_valid, candidate_key
+  ))
+  else $error("scan inserted position %0d, which a list already holds", $sampled(found_position));
+
+  // Checked where the lists are handed to the selection and to the merge, because the pairwise
+  // compare is too slow to run every cycle of a top-level test.
+  candidates_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_start || merge_start |-> candidates_unique(
+      candidate_valid, candidate_key
+  ))
+  else $error("two list slots hold one position");
+
+  merged_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) merged_q |-> merged_ascending(
+      merged_slot, merged_count
+  ))
+  else $error("merged list not strictly ascending");
+
+  lists_within_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      32'(new_count) <= ENTRY_SLOTS && (!listed_q || 32'(alive_count) <= ENTRY_SLOTS) &&
+      (!merged_q || 32'(merged_count) <= ENTRY_SLOTS))
+  else
+    $error(
+        "list over capacity: new %0d, alive %0d, merged %0d",
+        $sampled(
+            new_count
+        ),
+        $sampled(
+            alive_count
+        ),
+        $sampled(
+            merged_count
+        )
+    );
+
+  kept_within_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_start |-> $countones(
+      merge_keep
+  ) <= ENTRY_SLOTS && (merge_keep & ~candidate_valid) == '0)
+  else $error("merge keeps %0d slots", $countones($sampled(merge_keep)));
 
   // WORK BOUND
   logic [$clog2(WORK_LIMIT+1)-1:0] work_cycles_q;
