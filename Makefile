@@ -321,7 +321,7 @@ SBY ?= sby
 # must end in FAIL with a counterexample; a pass or any other end fails the target.
 FORMAL_XFAIL := job_scheduler-lookup
 FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache \
-  dec_front sched_order-count3 sched_order-count4 fifo
+  dec_front sched_order-count3 sched_order-count4 fifo stuck_learner
 
 $(FORMAL_DIR)/%.result:
 	@name=$*; file=$${name%%-*}; task=$${name#$$file}; task=$${task#-}; \

@@ -11,7 +11,6 @@ prep -top bs_stuck_learner_formal
 # what the run sequence can see.
 cutpoint w:u_learner.old_position w:u_learner.new_full w:u_learner.new_count w:u_learner.alive_count w:u_learner.candidate_valid w:u_learner.candidate_key w:u_learner.merge_busy w:u_learner.merged_slot w:u_learner.merged_count w:u_learner.select_busy w:u_learner.keep w:u_learner.crc_last w:u_learner.crc
 opt_clean
-stat
 
 [files]
 rtl/bs_pkg.sv
