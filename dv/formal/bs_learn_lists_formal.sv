@@ -1,0 +1,346 @@
+// Formal harness of the learner's slot lists through capture, scan, merge and the next run.
+module bs_learn_lists_formal
+  import bs_pkg::*;
+  import bs_defect_pkg::*;
+#(
+    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
+) (
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [3:0]                    promote_threshold,
+    input logic [3:0]                    age_limit,
+    input logic                          capture_valid,
+    input logic [BEAT_INDEX_W-1:0]       capture_beat,
+    input logic [AXI_DATA_W-1:0]         capture_data,
+    input logic                          init,
+    input logic [SLOT_COUNT_W-1:0]       free_count,
+    input logic [COL_W-1:0]              free_column,
+    input logic                          probe_valid,
+    input logic [ENTRY_SLOT_W-1:0]       probe_index,
+    input logic                          probe_h,
+    input logic                          probe_evidence,
+    input logic                          found_valid,
+    input logic [POSITION_W-1:0]         found_position,
+    input logic                          found_h,
+    input logic                          found_wrapped,
+    input logic                          scan_done,
+    input logic [2*ENTRY_SLOTS-1:0]      keep,
+    input logic                          merge_start
+);
+
+  localparam int unsigned LANE_W = $clog2(Z);
+  localparam int unsigned CANDIDATES = 2 * ENTRY_SLOTS;
+
+  // RUN PHASES
+  // The learner loads the old list, starts the scan with init, and starts the merge once the scan
+  // and any selection are over. The old count and c0 are held from init to the end of the merge.
+  // The merge phase ends with its last move, a cycle before merge_busy falls, which lets the next
+  // run start a cycle early.
+  typedef enum logic [1:0] {
+    PH_LOAD,
+    PH_SCAN,
+    PH_HOLD,
+    PH_MERGE
+  } phase_e;
+
+  phase_e                  phase_q;
+  logic [SLOT_COUNT_W-1:0] count_q;
+  logic [COL_W-1:0]        column_q;
+  logic [SLOT_COUNT_W-1:0] init_count;
+  logic [COL_W-1:0]        first_column;
+
+  assign init_count   = (phase_q == PH_LOAD) ? free_count : count_q;
+  assign first_column = (phase_q == PH_LOAD) ? free_column : column_q;
+
+  // DESIGN
+  logic [ENTRY_SLOTS-1:0][POSITION_W-1:0]   old_position;
+  logic                                     new_full;
+  logic [SLOT_COUNT_W-1:0]                  new_count;
+  logic [SLOT_COUNT_W-1:0]                  alive_count;
+  logic [CANDIDATES-1:0]                    candidate_valid;
+  logic [CANDIDATES-1:0][SORT_KEY_W-1:0]    candidate_key;
+  logic                                     merge_busy;
+  defect_slot_t [ENTRY_SLOTS-1:0]           merged_slot;
+  logic [SLOT_COUNT_W-1:0]                  merged_count;
+
+  bs_learn_lists #(
+      .SORT_KEY_W(SORT_KEY_W)
+  ) u_lists (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .promote_threshold(promote_threshold),
+      .age_limit        (age_limit),
+      .capture_valid    (capture_valid),
+      .capture_beat     (capture_beat),
+      .capture_data     (capture_data),
+      .init             (init),
+      .init_count       (init_count),
+      .first_column     (first_column),
+      .probe_valid      (probe_valid),
+      .probe_index      (probe_index),
+      .probe_h          (probe_h),
+      .probe_evidence   (probe_evidence),
+      .found_valid      (found_valid),
+      .found_position   (found_position),
+      .found_h          (found_h),
+      .found_wrapped    (found_wrapped),
+      .old_position     (old_position),
+      .new_full         (new_full),
+      .new_count        (new_count),
+      .alive_count      (alive_count),
+      .candidate_valid  (candidate_valid),
+      .candidate_key    (candidate_key),
+      .keep             (keep),
+      .merge_start      (merge_start),
+      .merge_busy       (merge_busy),
+      .merged_slot      (merged_slot),
+      .merged_count     (merged_count)
+  );
+
+  // RESET
+  logic started_q = 1'b0;
+  logic out_of_reset_q;
+  logic checking;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+    out_of_reset_q <= rst_n;
+  end
+
+  assign checking = rst_n && out_of_reset_q;
+
+  // LIST VIEW
+  logic [ENTRY_SLOTS-1:0][POSITION_W-1:0] old_slot;
+  logic [ENTRY_SLOTS-1:0][POSITION_W-1:0] new_slot;
+  logic [ENTRY_SLOTS-1:0]                 new_wrapped;
+  logic [SLOT_COUNT_W-1:0]                old_left;
+  logic [SLOT_COUNT_W-1:0]                new_left;
+  logic [SLOT_COUNT_W-1:0]                wrapped_count;
+  logic [ENTRY_SLOTS-1:0]                 alive;
+  logic                                   insert;
+
+  always_comb begin
+    for (int index = 0; index < ENTRY_SLOTS; index++) begin
+      old_slot[index]    = u_lists.old_slot_q[index].position;
+      new_slot[index]    = u_lists.new_slot_q[index].position;
+      new_wrapped[index] = u_lists.new_slot_q[index].wrapped;
+    end
+  end
+
+  assign alive         = u_lists.alive_q;
+  assign wrapped_count = u_lists.wrapped_count_q;
+  assign insert        = found_valid && !new_full;
+
+  // In the merge the lists shift down as they are used, and only the slots left are compared.
+  assign old_left = (phase_q == PH_MERGE) ? u_lists.old_left_q : count_q;
+  assign new_left = (phase_q == PH_MERGE) ? u_lists.new_left_q : new_count;
+
+  function automatic logic [ENTRY_SLOTS-1:0] below(logic [SLOT_COUNT_W-1:0] count);
+    logic [ENTRY_SLOTS-1:0] mask;
+    for (int index = 0; index < ENTRY_SLOTS; index++) begin
+      mask[index] = index < 32'(count);
+    end
+    return mask;
+  endfunction
+
+  function automatic logic in_code(logic [POSITION_W-1:0] position);
+    return 32'(position) < CODE_BITS;
+  endfunction
+
+  function automatic logic wrapped_of(logic [POSITION_W-1:0] position, logic [COL_W-1:0] column);
+    return position[LANE_W+:COL_W] < column;
+  endfunction
+
+  // SCAN TRACKING
+  logic [ENTRY_SLOTS-1:0] probed_q;
+  logic                   any_found_q;
+  logic [POSITION_W:0]    last_rank_q;  // {wrapped, position} of the latest insert, scan order
+  logic                   listed_q;
+  logic                   merged_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      phase_q  <= PH_LOAD;
+      listed_q <= 1'b0;
+      merged_q <= 1'b0;
+    end else begin
+      case (phase_q)
+        PH_LOAD:  if (init) phase_q <= PH_SCAN;
+        PH_SCAN:  if (scan_done) phase_q <= PH_HOLD;
+        PH_HOLD:  if (merge_start) phase_q <= PH_MERGE;
+        PH_MERGE: if (!u_lists.old_ready && !u_lists.new_ready) phase_q <= PH_LOAD;
+        default:  phase_q <= PH_LOAD;
+      endcase
+      if (init) listed_q <= 1'b1;
+      if (merge_start) merged_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (phase_q == PH_LOAD) begin
+      count_q  <= free_count;
+      column_q <= free_column;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (init) begin
+      probed_q    <= '0;
+      any_found_q <= 1'b0;
+    end else begin
+      if (probe_valid) probed_q[probe_index] <= 1'b1;
+      if (insert) begin
+        any_found_q <= 1'b1;
+        last_rank_q <= {found_wrapped, found_position};
+      end
+    end
+  end
+
+  // ENVIRONMENT
+  // The old list at init is the checked entry, strictly ascending below the code length. The scan
+  // probes each old slot once and finds positions in scan order from c0, wrapped below c0, never
+  // one of the old entry. The selection keeps valid candidates only and at most 64 of them, which
+  // the selection's own proof shows.
+  logic old_ascending;
+
+  always_comb begin
+    old_ascending = 32'(free_count) <= ENTRY_SLOTS;
+    for (int index = 0; index < ENTRY_SLOTS; index++) begin
+      if (index < 32'(free_count) && !in_code(old_slot[index])) old_ascending = 1'b0;
+      if (index > 0 && index < 32'(free_count) && old_slot[index] <= old_slot[index-1]) begin
+        old_ascending = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    if (rst_n) begin
+      assume (!init || (phase_q == PH_LOAD && old_ascending && !capture_valid));
+      assume (!capture_valid || phase_q == PH_LOAD);
+      assume (!probe_valid || (phase_q == PH_SCAN && 32'(probe_index) < 32'(count_q) &&
+                               !probed_q[probe_index]));
+      assume (!found_valid || phase_q == PH_SCAN);
+      if (insert) begin
+        assume (in_code(found_position));
+        assume (found_wrapped == wrapped_of(found_position, column_q));
+        assume (!any_found_q || {found_wrapped, found_position} > last_rank_q);
+        for (int index = 0; index < ENTRY_SLOTS; index++) begin
+          assume (!(index < 32'(count_q) && old_slot[index] == found_position));
+        end
+      end
+      assume (!scan_done || phase_q == PH_SCAN);
+      if (merge_start) begin
+        assume (phase_q == PH_HOLD);
+        assume ((keep & ~candidate_valid) == '0 && $countones(keep) <= ENTRY_SLOTS);
+      end
+    end
+  end
+
+  // PROPERTIES
+  // Each names the concurrent assertion of bs_stuck_learner_checker that it mirrors.
+  logic distinct;
+  logic stored;
+
+  always_comb begin
+    distinct = 1'b1;
+    for (int first = 0; first < CANDIDATES; first++) begin
+      for (int second = first + 1; second < CANDIDATES; second++) begin
+        if (candidate_valid[first] && candidate_valid[second] &&
+            candidate_key[first][POSITION_W-1:0] == candidate_key[second][POSITION_W-1:0]) begin
+          distinct = 1'b0;
+        end
+      end
+    end
+    stored = 1'b0;
+    for (int index = 0; index < CANDIDATES; index++) begin
+      if (candidate_valid[index] && ~candidate_key[index][POSITION_W-1:0] == found_position) begin
+        stored = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (checking) begin
+      assert (!insert || !stored);  // insert_unstored
+      assert (!(phase_q == PH_HOLD) || distinct);  // candidates_distinct
+      // lists_within_capacity
+      assert (32'(new_count) <= ENTRY_SLOTS && (!listed_q || 32'(alive_count) <= ENTRY_SLOTS) &&
+              (!merged_q || 32'(merged_count) <= ENTRY_SLOTS));
+      for (int index = 1; index < ENTRY_SLOTS; index++) begin
+        // merged_in_order
+        assert (!(merged_q && index < 32'(merged_count)) ||
+                merged_slot[index].position > merged_slot[index-1].position);
+      end
+    end
+  end
+
+  // INDUCTION LEMMAS
+  // Invariants that make the properties above inductive. They have no counterpart in the checker.
+  always_comb begin
+    if (checking) begin
+      assert ((phase_q == PH_MERGE) == u_lists.merge_active_q);
+      assert (phase_q == PH_LOAD || 32'(count_q) <= ENTRY_SLOTS);
+      assert (32'(wrapped_count) <= 32'(new_count));
+      if (listed_q) begin
+        assert (32'(alive_count) == $countones(alive));
+      end
+      if (phase_q != PH_LOAD) begin
+        assert (listed_q);
+        assert ((alive & ~below(count_q)) == '0);
+      end
+      if (phase_q == PH_SCAN) begin
+        assert ((probed_q & ~below(count_q)) == '0);
+        assert ((below(count_q) & ~probed_q & ~alive) == '0);
+        assert (new_count == '0 || any_found_q);
+      end
+
+      if (phase_q != PH_LOAD) begin
+        for (int index = 0; index < ENTRY_SLOTS; index++) begin
+          if (index < 32'(old_left)) begin
+            assert (in_code(old_slot[index]));
+            if (index > 0) assert (old_slot[index] > old_slot[index-1]);
+          end
+          if (index < 32'(new_left)) begin
+            assert (in_code(new_slot[index]));
+            if (index > 0) assert (new_slot[index] > new_slot[index-1]);
+            for (int other = 0; other < ENTRY_SLOTS; other++) begin
+              if (other < 32'(old_left)) assert (new_slot[index] != old_slot[other]);
+            end
+          end
+        end
+      end
+
+      if (phase_q == PH_SCAN || phase_q == PH_HOLD) begin
+        for (int index = 0; index < ENTRY_SLOTS; index++) begin
+          if (index < 32'(new_count)) begin
+            assert (new_wrapped[index] == (index < 32'(wrapped_count)));
+            assert (new_wrapped[index] == wrapped_of(new_slot[index], column_q));
+            if (phase_q == PH_SCAN) begin
+              assert ({new_wrapped[index], new_slot[index]} <= last_rank_q);
+            end
+          end
+        end
+      end
+
+      if (phase_q == PH_MERGE) begin
+        assert (32'(u_lists.old_left_q) <= ENTRY_SLOTS && 32'(u_lists.new_left_q) <= ENTRY_SLOTS);
+        assert (u_lists.old_lower_q == (old_slot[0] < new_slot[0]));
+        assert (32'(merged_count) + $countones(
+            u_lists.old_keep_q & below(old_left)
+        ) + $countones(
+            u_lists.new_keep_q & below(new_left)
+        ) <= ENTRY_SLOTS);
+        if (merged_count != '0) begin
+          assert (old_left == '0 ||
+                  merged_slot[ENTRY_SLOT_W'(merged_count-1'b1)].position < old_slot[0]);
+          assert (new_left == '0 ||
+                  merged_slot[ENTRY_SLOT_W'(merged_count-1'b1)].position < new_slot[0]);
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 2
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --unroll-limit=20000 -DBS_Z=16 bs_pkg.sv bs_defect_pkg.sv bs_learn_lists.sv bs_learn_lists_formal.sv --top bs_learn_lists_formal
+prep -top bs_learn_lists_formal
+
+[files]
+rtl/bs_pkg.sv
+rtl/bs_defect_pkg.sv
+rtl/bs_learn_lists.sv
+dv/formal/bs_learn_lists_formal.sv

@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang bs_pkg.sv bs_defect_pkg.sv bs_learn_select.sv bs_learn_select_formal.sv --top bs_learn_select_formal
+prep -top bs_learn_select_formal
+
+[files]
+rtl/bs_pkg.sv
+rtl/bs_defect_pkg.sv
+rtl/bs_learn_select.sv
+dv/formal/bs_learn_select_formal.sv
