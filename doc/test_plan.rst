@@ -595,6 +595,11 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - bounded, 10 cycles
      - ``mshr_unique``, ``line_unique``
      - passes
+   * - the learner takes a start only when idle, looks up, commits and abandons only in the steps of its run, commits 17 beats whose header holds the run's key, and reads and reports only the run's slot
+     - ``bs_stuck_learner``, Z = 16, outputs of the lists, the selection and the CRC cut to free values
+     - full, pdr
+     - ``start_when_idle``, ``lookup_in_order``, ``commit_in_order``, ``commit_length``, ``header_fields`` (key and valid terms), ``abandon_in_order``, ``done_in_order``, ``done_slot_of_run``, ``slot_reads_in_job`` (without the column range), ``slot_of_run``
+     - passes
 
 Each fault below was applied to a copy of the tree to show that its proof can fail, and never kept.
 
@@ -622,8 +627,14 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``sense_rx``
    * - the cache never joins a miss to the register that already holds its address
      - ``defect_cache``
+   * - the learner reports done with the other slot number when its key's lowest bit is clear
+     - ``stuck_learner``
 
-These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
+The learner's sequence proof runs at Z = 16, the smallest size the RTL supports. Its lists, selection and CRC are cut to free values, so the proof holds whatever they return. The scheduler's half of the learner's run rule is proved in ``job_scheduler-ownership``: a run starts only for an owed slot after a decode that succeeded and a CRC-32 that passed (``learn_start_owed``, ``learn_start_after_success``), one run at a time (``learn_one_run``). That proof assumes that the learner reports done only for its running slot, which ``done_in_order`` and ``done_slot_of_run`` give here.
+
+The learner's lists and its overflow selection have harnesses, ``learn_lists`` and ``learn_select``, but no result yet, so they are not in ``FORMAL_PROOFS``. They state that an insert is in no list, that no position is held twice, that the merged list is strictly ascending, that no list holds more than 64 slots, and that the selection keeps exactly the lesser of 64 and the number of valid candidates, with induction lemmas for a full proof. The entry's 64 slots are a constant of the format, so the lists can only be proved at full capacity. On a shared machine at a load of about 35, neither decided. ``learn_lists`` ran k-induction for over 10 minutes, a BMC reached 3 cycles, and its pdr model was still being built after 18 minutes. ``learn_select`` ran pdr for 16 minutes, and a BMC at 8-bit keys reached 4 cycles. Until they decide, these properties rest on the checker's ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``, ``lists_within_capacity`` and ``kept_within_capacity`` in simulation.
+
+These properties are not proved yet: the learner's lists and selection (above), the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
 
 Targets
 -------
