@@ -3,7 +3,8 @@ module bs_learn_lists_formal
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
-    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
+    parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W,
+    parameter int unsigned GROUP = 0  // property group, 0 order, 1 capacity
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -143,6 +144,17 @@ module bs_learn_lists_formal
     return mask;
   endfunction
 
+  // A running sum from the top bit, so that the count of a list shifted down by one is a subterm
+  // of the count before the shift.
+  function automatic logic [SLOT_COUNT_W:0] chain_count(logic [ENTRY_SLOTS-1:0] bits);
+    logic [SLOT_COUNT_W:0] sum;
+    sum = '0;
+    for (int index = ENTRY_SLOTS - 1; index >= 0; index--) begin
+      sum = sum + (SLOT_COUNT_W + 1)'(bits[index]);
+    end
+    return sum;
+  endfunction
+
   function automatic logic in_code(logic [POSITION_W-1:0] position);
     return 32'(position) < CODE_BITS;
   endfunction
@@ -183,12 +195,21 @@ module bs_learn_lists_formal
     end
   end
 
+  logic [SLOT_COUNT_W-1:0] probes_q;
+  logic [SLOT_COUNT_W-1:0] dead_q;
+
   always_ff @(posedge clk) begin
     if (init) begin
       probed_q    <= '0;
+      probes_q    <= '0;
+      dead_q      <= '0;
       any_found_q <= 1'b0;
     end else begin
-      if (probe_valid) probed_q[probe_index] <= 1'b1;
+      if (probe_valid) begin
+        probed_q[probe_index] <= 1'b1;
+        probes_q <= probes_q + 1'b1;
+        dead_q <= dead_q + SLOT_COUNT_W'(u_lists.aged_out);
+      end
       if (insert) begin
         any_found_q <= 1'b1;
         last_rank_q <= {found_wrapped, found_position};
@@ -221,7 +242,7 @@ module bs_learn_lists_formal
       assume (!init || (phase_q == PH_LOAD && old_ascending && !capture_valid));
       assume (!capture_valid || phase_q == PH_LOAD);
       assume (!probe_valid || (phase_q == PH_SCAN && 32'(probe_index) < 32'(count_q) &&
-                               !probed_q[probe_index]));
+                               !probed_q[probe_index] && 32'(probe_index) == 32'(probes_q)));
       assume (!found_valid || phase_q == PH_SCAN);
       if (insert) begin
         assume (in_code(found_position));
@@ -232,9 +253,20 @@ module bs_learn_lists_formal
         end
       end
       assume (!scan_done || phase_q == PH_SCAN);
+      // The order group takes the capacity group's result that the merge never writes past slot 63.
+      if (GROUP == 0) begin
+        assume (!merged_q || 32'(merged_count) <= ENTRY_SLOTS);
+        assume (!(u_lists.take_old || u_lists.take_new) || 32'(merged_count) < ENTRY_SLOTS);
+      end
       if (merge_start) begin
         assume (phase_q == PH_HOLD);
         assume ((keep & ~candidate_valid) == '0 && $countones(keep) <= ENTRY_SLOTS);
+        // The same count, summed as the merge proof sums it.
+        assume (32'(chain_count(
+            keep[ENTRY_SLOTS-1:0]
+        )) + 32'(chain_count(
+            keep[2*ENTRY_SLOTS-1:ENTRY_SLOTS]
+        )) <= ENTRY_SLOTS);
       end
     end
   end
@@ -263,12 +295,14 @@ module bs_learn_lists_formal
   end
 
   always_comb begin
-    if (checking) begin
-      assert (!insert || !stored);  // insert_unstored
-      assert (!(phase_q == PH_HOLD) || distinct);  // candidates_distinct
+    if (checking && GROUP == 1) begin
       // lists_within_capacity
       assert (32'(new_count) <= ENTRY_SLOTS && (!listed_q || 32'(alive_count) <= ENTRY_SLOTS) &&
               (!merged_q || 32'(merged_count) <= ENTRY_SLOTS));
+    end
+    if (checking && GROUP == 0) begin
+      assert (!insert || !stored);  // insert_unstored
+      assert (!(phase_q == PH_HOLD) || distinct);  // candidates_distinct
       for (int index = 1; index < ENTRY_SLOTS; index++) begin
         // merged_in_order
         assert (!(merged_q && index < 32'(merged_count)) ||
@@ -280,32 +314,66 @@ module bs_learn_lists_formal
   // INDUCTION LEMMAS
   // Invariants that make the properties above inductive. They have no counterpart in the checker.
   always_comb begin
+    // The first cycle after a reset holds the reset values, so induction cannot start there from a
+    // state of its own choice.
+    if (rst_n && !out_of_reset_q) begin
+      assert (phase_q == PH_LOAD && !listed_q && !merged_q && !u_lists.merge_active_q &&
+              new_count == '0 && wrapped_count == '0);
+    end
     if (checking) begin
       assert ((phase_q == PH_MERGE) == u_lists.merge_active_q);
       assert (phase_q == PH_LOAD || 32'(count_q) <= ENTRY_SLOTS);
-      assert (32'(wrapped_count) <= 32'(new_count));
-      if (listed_q) begin
-        assert (32'(alive_count) == $countones(alive));
-      end
+      assert (32'(new_count) <= ENTRY_SLOTS);
       if (phase_q != PH_LOAD) begin
         assert (listed_q);
         assert ((alive & ~below(count_q)) == '0);
       end
+      if (phase_q == PH_MERGE) begin
+        assert (32'(u_lists.old_left_q) <= ENTRY_SLOTS && 32'(u_lists.new_left_q) <= ENTRY_SLOTS);
+      end
+    end
+
+    if (checking && GROUP == 1) begin
+      if (listed_q) begin
+        assert (32'(alive_count) == 32'(count_q) - 32'(dead_q));
+        assert (dead_q <= probes_q && probes_q <= count_q);
+      end
       if (phase_q == PH_SCAN) begin
         assert ((probed_q & ~below(count_q)) == '0);
         assert ((below(count_q) & ~probed_q & ~alive) == '0);
+      end
+      if (phase_q == PH_MERGE) begin
+        assert ((u_lists.old_keep_q & ~below(old_left)) == '0);
+        assert ((u_lists.new_keep_q & ~below(new_left)) == '0);
+        assert (32'(merged_count) + 32'(chain_count(
+            u_lists.old_keep_q
+        )) + 32'(chain_count(
+            u_lists.new_keep_q
+        )) <= ENTRY_SLOTS);
+      end
+      assert (!(u_lists.take_old || u_lists.take_new) || 32'(merged_count) < ENTRY_SLOTS);
+    end
+
+    if (checking && GROUP == 0) begin
+      assert (32'(wrapped_count) <= 32'(new_count));
+      if (phase_q == PH_SCAN) begin
         assert (new_count == '0 || any_found_q);
       end
 
+      // Order is stated for every pair, so that each pair's proof stays local.
       if (phase_q != PH_LOAD) begin
         for (int index = 0; index < ENTRY_SLOTS; index++) begin
           if (index < 32'(old_left)) begin
             assert (in_code(old_slot[index]));
-            if (index > 0) assert (old_slot[index] > old_slot[index-1]);
+            for (int other = index + 1; other < ENTRY_SLOTS; other++) begin
+              if (other < 32'(old_left)) assert (old_slot[other] > old_slot[index]);
+            end
           end
           if (index < 32'(new_left)) begin
             assert (in_code(new_slot[index]));
-            if (index > 0) assert (new_slot[index] > new_slot[index-1]);
+            for (int other = index + 1; other < ENTRY_SLOTS; other++) begin
+              if (other < 32'(new_left)) assert (new_slot[other] > new_slot[index]);
+            end
             for (int other = 0; other < ENTRY_SLOTS; other++) begin
               if (other < 32'(old_left)) assert (new_slot[index] != old_slot[other]);
             end
@@ -326,13 +394,7 @@ module bs_learn_lists_formal
       end
 
       if (phase_q == PH_MERGE) begin
-        assert (32'(u_lists.old_left_q) <= ENTRY_SLOTS && 32'(u_lists.new_left_q) <= ENTRY_SLOTS);
         assert (u_lists.old_lower_q == (old_slot[0] < new_slot[0]));
-        assert (32'(merged_count) + $countones(
-            u_lists.old_keep_q & below(old_left)
-        ) + $countones(
-            u_lists.new_keep_q & below(new_left)
-        ) <= ENTRY_SLOTS);
         if (merged_count != '0) begin
           assert (old_left == '0 ||
                   merged_slot[ENTRY_SLOT_W'(merged_count-1'b1)].position < old_slot[0]);

@@ -1,12 +1,17 @@
+[tasks]
+order
+capacity
+
 [options]
 mode prove
-depth 2
+depth 1
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang --unroll-limit=20000 -DBS_Z=16 bs_pkg.sv bs_defect_pkg.sv bs_learn_lists.sv bs_learn_lists_formal.sv --top bs_learn_lists_formal
+order: read_slang --unroll-limit=40000 -DBS_Z=16 -G GROUP=0 bs_pkg.sv bs_defect_pkg.sv bs_learn_lists.sv bs_learn_lists_formal.sv --top bs_learn_lists_formal
+capacity: read_slang --unroll-limit=40000 -DBS_Z=16 -G GROUP=1 bs_pkg.sv bs_defect_pkg.sv bs_learn_lists.sv bs_learn_lists_formal.sv --top bs_learn_lists_formal
 prep -top bs_learn_lists_formal
 
 [files]
