@@ -197,12 +197,14 @@ module bs_learn_lists_formal
 
   logic [SLOT_COUNT_W-1:0] probes_q;
   logic [SLOT_COUNT_W-1:0] dead_q;
+  logic [SLOT_COUNT_W-1:0] listed_count_q;  // old count of the latest init
 
   always_ff @(posedge clk) begin
     if (init) begin
       probed_q    <= '0;
-      probes_q    <= '0;
-      dead_q      <= '0;
+      probes_q       <= '0;
+      dead_q         <= '0;
+      listed_count_q <= init_count;
       any_found_q <= 1'b0;
     end else begin
       if (probe_valid) begin
@@ -335,8 +337,12 @@ module bs_learn_lists_formal
 
     if (checking && GROUP == 1) begin
       if (listed_q) begin
-        assert (32'(alive_count) == 32'(count_q) - 32'(dead_q));
-        assert (dead_q <= probes_q && probes_q <= count_q);
+        assert (32'(alive_count) == 32'(listed_count_q) - 32'(dead_q));
+        assert (dead_q <= probes_q && probes_q <= listed_count_q);
+        assert (32'(listed_count_q) <= ENTRY_SLOTS);
+      end
+      if (phase_q != PH_LOAD) begin
+        assert (listed_count_q == count_q);
       end
       if (phase_q == PH_SCAN) begin
         assert ((probed_q & ~below(count_q)) == '0);
