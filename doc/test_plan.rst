@@ -632,7 +632,9 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
 
 The learner's sequence proof runs at Z = 16, the smallest size the RTL supports. Its lists, selection and CRC are cut to free values, so the proof holds whatever they return. The scheduler's half of the learner's run rule is proved in ``job_scheduler-ownership``: a run starts only for an owed slot after a decode that succeeded and a CRC-32 that passed (``learn_start_owed``, ``learn_start_after_success``), one run at a time (``learn_one_run``). That proof assumes that the learner reports done only for its running slot, which ``done_in_order`` and ``done_slot_of_run`` give here.
 
-The learner's lists and its overflow selection have harnesses, ``learn_lists`` and ``learn_select``, but no result yet, so they are not in ``FORMAL_PROOFS``. They state that an insert is in no list, that no position is held twice, that the merged list is strictly ascending, that no list holds more than 64 slots, and that the selection keeps exactly the lesser of 64 and the number of valid candidates, with induction lemmas for a full proof. The entry's 64 slots are a constant of the format, so the lists can only be proved at full capacity. On a shared machine at a load of about 35, neither decided. ``learn_lists`` ran k-induction for over 10 minutes, a BMC reached 3 cycles, and its pdr model was still being built after 18 minutes. ``learn_select`` ran pdr for 16 minutes, and a BMC at 8-bit keys reached 4 cycles. Until they decide, these properties rest on the checker's ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``, ``lists_within_capacity`` and ``kept_within_capacity`` in simulation.
+The learner's lists and its overflow selection have harnesses, ``learn_lists`` (tasks ``order`` and ``capacity``) and ``learn_select``, but no result yet, so they are not in ``FORMAL_PROOFS``. They state that an insert is in no list, that no position is held twice, that the merged list is strictly ascending, that no list holds more than 64 slots, and that the selection keeps exactly the lesser of 64 and the number of valid candidates, with induction lemmas for a full proof. The entry's 64 slots are a constant of the format, so the lists can only be proved at full capacity. The ``order`` task takes the ``capacity`` task's result that the merge never writes past slot 63. The lists harness also assumes the scan's side, which is not proved: each old slot is probed once in index order, and finds come in scan order from c0 and never hit the old entry.
+
+None of them decided on a shared machine at a load average of 20 to 35. In k-induction at depth 1, ``learn_lists-order`` was still in its first step after 20 minutes and ``learn_lists-capacity`` after 10. Earlier forms of the lists harness ran k-induction for over 10 minutes, a BMC that reached 3 cycles in 2 minutes, and a pdr whose model was still being built after 18 minutes. ``learn_select`` ran pdr for 16 minutes, and a BMC at 8-bit keys reached 4 cycles. Until they decide, these properties rest on the checker's ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``, ``lists_within_capacity`` and ``kept_within_capacity`` in simulation. With the scan's old-position filter removed in a copy of the RTL, all five fired in ``learn_unit_random_z16`` in the simulator.
 
 These properties are not proved yet: the learner's lists and selection (above), the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
 
