@@ -336,6 +336,8 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 
 Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill or a write-back leaves the tag stage at once. Every event that changes line state or a pin takes effect in the cycle it reaches the tag stage, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle. The learner's abandon, the start of a commit and the end of a read reach it in their own cycle. A write response reaches it in the cycle after its B handshake, because the response is registered at the port. The end of a fill reaches it four cycles after the R handshake of its last beat, because the beat is registered at the port, written into the line and folded into the CRC-16, and the check is registered before the line may become valid. Both delays only lengthen the write-back or the fill as the tag stage sees it, so a lookup in those cycles joins the transaction and is answered when it ends.
 
+The learner's answer comes at most 9 cycles after the R handshake of the last beat of the fill its lookup waits on, also when the lookup joined that fill after the beat. The fill ends 4 cycles after the beat, the answer stream starts in the next cycle and its header read takes 4 more. Nothing queues ahead of it, because the answer stream serves only the learner, the learner has one lookup at a time and the answer stream has the first claim on the line RAM's read port.
+
 Mask expander
 ~~~~~~~~~~~~~
 

@@ -362,6 +362,56 @@ module bs_defect_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n) abandon |-> !learn_commit_end_q)
   else $error("abandon after the commit beats");
 
+  // LEARNER ANSWER AFTER ITS FILL
+  // The learner's answer is timed from the R handshake of the last beat of the fill it waits on,
+  // also when it joined that fill after the beat. The answer stream serves only the learner, so
+  // nothing queues ahead of it.
+  localparam int unsigned LEARN_ANSWER_CYCLES = 9;
+  localparam int unsigned CLIENT_LEARN = NUM_SLOTS;
+
+  logic [NUM_MSHRS-1:0]      burst_done_q;  // last beat taken, fill not yet ended
+  logic [NUM_MSHRS-1:0][3:0] burst_age_q;  // cycles since that beat, saturating
+  logic                      learn_timed_q;
+  logic [3:0]                learn_age_q;
+  logic                      learn_on_fill;
+  logic [MSHR_W-1:0]         learn_mshr;
+  logic                      learn_timed;
+  logic [3:0]                learn_age;
+
+  assign learn_mshr = join_mshr[CLIENT_LEARN];
+  assign learn_on_fill = join_valid[CLIENT_LEARN] && !join_write[CLIENT_LEARN] &&
+      !join_ready[CLIENT_LEARN];
+  assign learn_timed = (learn_on_fill && burst_done_q[learn_mshr]) || learn_timed_q;
+  assign learn_age = learn_on_fill && burst_done_q[learn_mshr] ? burst_age_q[learn_mshr] :
+      learn_age_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      burst_done_q  <= '0;
+      learn_timed_q <= 1'b0;
+    end else begin
+      for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
+        if (burst_age_q[mshr] != '1) begin
+          burst_age_q[mshr] <= burst_age_q[mshr] + 1'b1;
+        end
+      end
+      if (rvalid && rready && rlast && 32'(rid) < NUM_MSHRS) begin
+        burst_done_q[MSHR_W'(rid)] <= 1'b1;
+        burst_age_q[MSHR_W'(rid)]  <= 4'd1;
+      end
+      if (fill_done) begin
+        burst_done_q[fill_done_mshr] <= 1'b0;
+      end
+      learn_timed_q <= learn_wait_answer_q && !answer_valid && learn_timed;
+      learn_age_q   <= learn_age == '1 ? learn_age : learn_age + 1'b1;
+    end
+  end
+
+  learn_answer_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      learn_wait_answer_q && learn_timed && 32'(learn_age) >= LEARN_ANSWER_CYCLES |-> answer_valid)
+  else $error("learner answer %0d cycles after the last beat of its fill", learn_age);
+
   // MISS-STATUS REGISTERS AND LINES
   localparam logic [1:0] LINE_FILLING = 2'd1;
   localparam logic [1:0] LINE_VALID = 2'd2;
