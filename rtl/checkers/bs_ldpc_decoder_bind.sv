@@ -13,6 +13,8 @@ bind bs_ldpc_decoder bs_ldpc_decoder_checker u_decoder_checker (
     .done_slot       (dec.done_slot),
     .context_active  (u_issue.active_q),
     .context_load    (u_issue.load),
+    .context_iteration(u_issue.iteration),
+    .context_limit   (u_issue.limit_q),
     .issue           (u_issue.issue),
     .issue_column    (u_issue.head.column),
     .issue_last      (u_issue.head.last),
@@ -43,5 +45,6 @@ bind bs_ldpc_decoder bs_ldpc_decoder_checker u_decoder_checker (
     .finish          (u_term.finish),
     .success         (u_term.success),
     .finish_slot     (b4_pass.slot),
+    .limit_pass_end  (b4_valid && b4_last && b4_pass.limit && (b4_pass.first || !u_term.ended_q)),
     .matrix_en       (matrix.en)
 );

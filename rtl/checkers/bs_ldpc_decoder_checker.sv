@@ -20,6 +20,8 @@ module bs_ldpc_decoder_checker
     // ISSUE
     input logic                    context_active,
     input logic                    context_load,
+    input logic       [ITER_W-1:0] context_iteration,
+    input logic       [ITER_W-1:0] context_limit,
     input logic                    issue,
     input logic       [ COL_W-1:0] issue_column,
     input logic                    issue_last,
@@ -53,6 +55,7 @@ module bs_ldpc_decoder_checker
     input logic                    finish,
     input logic                    success,
     input logic       [SLOT_W-1:0] finish_slot,
+    input logic                    limit_pass_end,  // last write-back of a limit pass, frame not ended
     // MATRIX PORT
     input logic                    matrix_en
 );
@@ -224,6 +227,21 @@ module bs_ldpc_decoder_checker
   done_after_end :
   assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> finished_q[done_slot])
   else $error("decoder done for slot %0d before its frame ended", done_slot);
+
+  // ITERATION LIMIT
+  // A frame issues at most limit iterations, the last edge of pass 16 limit - 1 carries the limit
+  // flag, and the write-back of that edge ends the frame with its done two cycles later.
+  iteration_in_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      context_active |-> context_iteration < context_limit)
+  else $error("iteration %0d issued at a limit of %0d", context_iteration, context_limit);
+
+  limit_pass_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      limit_pass_end |-> ##2 done_valid && done_slot == $past(
+      finish_slot, 2
+  ))
+  else $error("no done two cycles after the limit pass of slot %0d", $past(finish_slot, 2));
 
   // MATRIX PORT
   matrix_only_when_idle :
