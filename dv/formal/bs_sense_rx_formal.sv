@@ -19,6 +19,7 @@ module bs_sense_rx_formal
 
   localparam int unsigned STALL_MARGIN = 1;  // one less than the checker allows
   localparam int unsigned TIMEOUT_MAX = 3;  // largest SENSE_TIMEOUT tried
+  localparam int unsigned REPORT_LIMIT = 8;  // the checker's watchdog allows 64
 
   // DESIGN
   bs_rx_if rx ();
@@ -57,14 +58,30 @@ module bs_sense_rx_formal
 
   // ENVIRONMENT
   // The configuration is locked while jobs run and SENSE_TIMEOUT is small. The scheduler arms
-  // only a slot that is not armed (arm_free_slot), and the source holds a stalled beat
-  // (source_holds_beat). The channel controller answers a request at the earliest in the cycle
-  // after its acceptance, and a packet keeps one TID up to its TLAST.
+  // only a slot that owns no read from its arm to its report (arm_free_slot), and the source holds
+  // a stalled beat (source_holds_beat). The channel controller answers a request at the earliest
+  // in the cycle after its acceptance, and a packet keeps one TID up to its TLAST.
   cfg_t                  cfg_q;
   logic                  inside_q;
   logic [   TID_W-1:0]   packet_tid_q;
   logic                  stalled_q;
   logic [BEAT_W+TID_W:0] stalled_beat_q;
+
+  logic [NUM_SLOTS-1:0] owned_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owned_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_SLOTS; index++) begin
+        if (arm_valid && arm_slot == SLOT_W'(index)) begin
+          owned_q[index] <= 1'b1;
+        end else if (rx.done_valid && rx.done_slot == SLOT_W'(index)) begin
+          owned_q[index] <= 1'b0;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     cfg_q          <= cfg;
@@ -87,7 +104,8 @@ module bs_sense_rx_formal
     assume (cfg.sense_timeout != '0 && 32'(cfg.sense_timeout) <= TIMEOUT_MAX);
     assume (32'(arm_slot) < NUM_SLOTS);
     if (rst_n) begin
-      assume (!arm_valid || !u_rx.armed_q[arm_slot]);
+      assume (!arm_valid ||
+              !(owned_q[arm_slot] || u_rx.armed_q[arm_slot] || u_rx.pending_q[arm_slot]));
       assume (!stalled_q || (s_tvalid && {s_tdata, s_tlast, s_tid} == stalled_beat_q));
       assume (!(arm_valid && s_tvalid && s_tid == {arm_slot, arm_gen}));
       assume (!(inside_q && s_tvalid) || s_tid == packet_tid_q);
@@ -95,13 +113,15 @@ module bs_sense_rx_formal
   end
 
   // PROPERTIES
-  // Mirrors stalled_read_ends and timer_bounded of bs_sense_rx_checker, with the same counter. The
-  // limit is taken from SENSE_TIMEOUT rather than from the receiver's limit register, and the
-  // margin is one cycle tighter, so that a timer one cycle late fails here. The
-  // bound is shorter than the checker's report watchdog, so report_in_time is left out.
+  // Mirrors stalled_read_ends, timer_bounded and report_in_time of bs_sense_rx_checker, with the
+  // same counters. The limit is taken from SENSE_TIMEOUT rather than from the receiver's limit
+  // register, and the margin is one cycle tighter, so that a timer one cycle late fails here. The
+  // report watchdog is cut from 64 to REPORT_LIMIT cycles, so that a lost report fails within the
+  // bound.
   for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_slot
     logic [GEN_W-1:0] gen_q;
     logic [TIMEOUT_W-1:0] idle_q;
+    logic [3:0] waiting_q;
     logic own_beat;
 
     assign own_beat = s_tvalid && s_tready && s_tid == {SLOT_W'(index), gen_q};
@@ -115,6 +135,11 @@ module bs_sense_rx_formal
       end else if (s_tready && idle_q != '1) begin
         idle_q <= idle_q + 1'b1;
       end
+      if (!rst_n || !u_rx.pending_q[index]) begin
+        waiting_q <= '0;
+      end else if (waiting_q != '1) begin
+        waiting_q <= waiting_q + 1'b1;
+      end
     end
 
     always_comb begin
@@ -123,6 +148,7 @@ module bs_sense_rx_formal
                 32'(idle_q) + 1 <= 32'(cfg.sense_timeout) + STALL_MARGIN);  // stalled_read_ends
         assert (!u_rx.armed_q[index] ||
                 u_rx.timer_q[index] <= u_rx.timer_limit_q);  // timer_bounded
+        assert (32'(waiting_q) < REPORT_LIMIT);  // report_in_time
       end
     end
   end

@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 10
+depth 30
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -DBS_Z=128 bs_pkg.sv bs_rx_if.sv bs_slot_if.sv bs_popcount.sv bs_sense_rx.sv bs_sense_rx_formal.sv --top bs_sense_rx_formal
