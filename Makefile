@@ -320,8 +320,8 @@ SBY ?= sby
 # A proof that finds a fault in the design stays in and is listed here with its known issue. It
 # must end in FAIL with a counterexample; a pass or any other end fails the target.
 FORMAL_XFAIL := job_scheduler-lookup
-FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache \
-  dec_front sched_order-count3 sched_order-count4 fifo
+FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache-ownership defect_cache-answer \
+  dec_front sched_order-count3 sched_order-count4 fifo dec_term
 
 $(FORMAL_DIR)/%.result:
 	@name=$*; file=$${name%%-*}; task=$${name#$$file}; task=$${task#-}; \

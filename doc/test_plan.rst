@@ -585,15 +585,25 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - bounded, 20 cycles
      - ``completion_of_packet``, ``completion_in_packet_order``
      - passes
-   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), and its timer stays in range
+   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), its timer stays in range, and an ended read is reported within 8 cycles (the checker allows 64) while the scheduler arms only a slot with no read from arm to report
      - ``bs_sense_rx``, Z = 128, ``SENSE_TIMEOUT`` 1 to 3
-     - bounded, 10 cycles
-     - ``stalled_read_ends``, ``timer_bounded``
+     - bounded, 30 cycles
+     - ``stalled_read_ends``, ``timer_bounded``, ``report_in_time``
      - passes
-   * - no entry address in two miss registers or in two lines of a set
-     - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, learner idle
-     - bounded, 10 cycles
-     - ``mshr_unique``, ``line_unique``
+   * - no entry address in two miss registers or in two lines of a set, no valid line's address in a miss register, no read ID reused while its burst is in flight, one write at a time, with the scheduler's lookups and the learner's lookups, commits and write-backs all driven
+     - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, line RAM read data free
+     - bounded, 24 cycles (``defect_cache-ownership``)
+     - ``mshr_unique``, ``line_unique``, ``line_not_in_flight``, ``read_id_free``, ``one_write``
+     - passes
+   * - the learner's answer at most 9 cycles after the R handshake of the last beat of the fill it waits on, and the rules of the row above with learner traffic alone
+     - ``bs_defect_cache``, as above, scheduler idle
+     - bounded, 44 cycles (``defect_cache-answer``)
+     - ``learn_answer_after_fill`` and the five above
+     - passes
+   * - a frame issues no iteration past its limit, and the write-back of the last edge of its limit pass is followed by its done two cycles later
+     - ``bs_dec_issue`` with ``bs_dec_term``, the pipeline between them an in-order queue of up to 4 edges with a free delay, matrix stream, hazards and records free
+     - full, pdr
+     - ``iteration_in_limit``, ``limit_pass_done``
      - passes
 
 Each fault below was applied to a copy of the tree to show that its proof can fail, and never kept.
@@ -622,8 +632,14 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``sense_rx``
    * - the cache never joins a miss to the register that already holds its address
      - ``defect_cache``
+   * - the issue stage flags the limit pass one iteration late
+     - ``dec_term``
+   * - the end decision ignores the limit flag and ends a frame only on early termination
+     - ``dec_term``
+   * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
+     - ``defect_cache-answer``, at cycle 31
 
-These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
+These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, and the bound on the scheduler's result once DRAM responds. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so commits into the line are covered but not the write burst and its response, and the re-read after a failed write-back is not reached. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Targets
 -------
