@@ -590,7 +590,7 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - bounded, 30 cycles
      - ``stalled_read_ends``, ``timer_bounded``, ``report_in_time``
      - passes
-   * - no entry address in two miss registers or in two lines of a set, no valid line's address in a miss register, no read ID reused while its burst is in flight, one write at a time, with the scheduler's lookups and the learner's lookups, commits and write-backs all driven
+   * - no entry address in two miss registers or in two lines of a set, no valid line's address in a miss register, no read ID reused while its burst is in flight, one write at a time, with the scheduler's lookups and the whole learner port driven
      - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, line RAM read data free
      - bounded, 24 cycles (``defect_cache-ownership``)
      - ``mshr_unique``, ``line_unique``, ``line_not_in_flight``, ``read_id_free``, ``one_write``
@@ -639,7 +639,7 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
    * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
      - ``defect_cache-answer``, at cycle 31
 
-These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, and the bound on the scheduler's result once DRAM responds. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so commits into the line are covered but not the write burst and its response, and the re-read after a failed write-back is not reached. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
+These properties are not proved yet: the learner's lists (no position twice, at most 64 slots) and its writes only inside a run, and the bound on the scheduler's result once DRAM responds. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Targets
 -------
