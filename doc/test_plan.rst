@@ -597,7 +597,7 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - passes
    * - the learner's answer at most 9 cycles after the R handshake of the last beat of the fill it waits on, and the rules of the row above with learner traffic alone
      - ``bs_defect_cache``, as above, scheduler idle
-     - bounded, 44 cycles (``defect_cache-answer``)
+     - bounded, 40 cycles (``defect_cache-answer``)
      - ``learn_answer_after_fill`` and the five above
      - passes
    * - a frame issues no iteration past its limit, and the write-back of the last edge of its limit pass is followed by its done two cycles later
