@@ -594,15 +594,25 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - bounded, 20 cycles
      - ``completion_of_packet``, ``completion_in_packet_order``
      - passes
-   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), and its timer stays in range
+   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), its timer stays in range, and an ended read is reported within 8 cycles (the checker allows 64) while the scheduler arms only a slot with no read from arm to report
      - ``bs_sense_rx``, Z = 128, ``SENSE_TIMEOUT`` 1 to 3
-     - bounded, 10 cycles
-     - ``stalled_read_ends``, ``timer_bounded``
+     - bounded, 30 cycles
+     - ``stalled_read_ends``, ``timer_bounded``, ``report_in_time``
      - passes
-   * - no entry address in two miss registers or in two lines of a set
-     - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, learner idle
-     - bounded, 10 cycles
-     - ``mshr_unique``, ``line_unique``
+   * - no entry address in two miss registers or in two lines of a set, no valid line's address in a miss register, no read ID reused while its burst is in flight, one write at a time, with the scheduler's lookups and the whole learner port driven
+     - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, line RAM read data free
+     - bounded, 24 cycles (``defect_cache-ownership``)
+     - ``mshr_unique``, ``line_unique``, ``line_not_in_flight``, ``read_id_free``, ``one_write``
+     - passes
+   * - the learner's answer at most 9 cycles after the R handshake of the last beat of the fill it waits on, and the rules of the row above with learner traffic alone
+     - ``bs_defect_cache``, as above, scheduler idle
+     - bounded, 40 cycles (``defect_cache-answer``)
+     - ``learn_answer_after_fill`` and the five above
+     - passes
+   * - a frame issues no iteration past its limit, and the write-back of the last edge of its limit pass is followed by its done two cycles later
+     - ``bs_dec_issue`` with ``bs_dec_term``, the pipeline between them an in-order queue of up to 4 edges with a free delay, matrix stream, hazards and records free
+     - full, pdr
+     - ``iteration_in_limit``, ``limit_pass_done``
      - passes
    * - the learner takes a start only when idle, looks up, commits and abandons only in the steps of its run, commits 17 beats whose header holds the run's key, and reads and reports only the run's slot
      - ``bs_stuck_learner``, Z = 16, outputs of the lists, the selection and the CRC cut to free values
@@ -635,9 +645,15 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
    * - the receiver's timer limit one cycle longer than ``SENSE_TIMEOUT`` allows
      - ``sense_rx``
    * - the cache never joins a miss to the register that already holds its address
-     - ``defect_cache``
+     - ``defect_cache-ownership``
    * - the learner reports done with the other slot number when its key's lowest bit is clear
      - ``stuck_learner``
+   * - the issue stage flags the limit pass one iteration late
+     - ``dec_term``
+   * - the end decision ignores the limit flag and ends a frame only on early termination
+     - ``dec_term``
+   * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
+     - ``defect_cache-answer``, at cycle 31
 
 The learner's sequence proof runs at Z = 16, the smallest size the RTL supports. Its lists, selection and CRC are cut to free values, so the proof holds whatever they return. The scheduler's half of the learner's run rule is proved in ``job_scheduler-ownership``: a run starts only for an owed slot after a decode that succeeded and a CRC-32 that passed (``learn_start_owed``, ``learn_start_after_success``), one run at a time (``learn_one_run``). That proof assumes that the learner reports done only for its running slot, which ``done_in_order`` and ``done_slot_of_run`` give here.
 
@@ -645,7 +661,7 @@ The learner's lists and its overflow selection have harnesses, ``learn_lists`` (
 
 None of them decided on a shared machine at a load average of 20 to 35. In k-induction at depth 1, ``learn_lists-order`` was still in its first step after 20 minutes and ``learn_lists-capacity`` after 10. Earlier forms of the lists harness ran k-induction for over 10 minutes, a BMC that reached 3 cycles in 2 minutes, and a pdr whose model was still being built after 18 minutes. ``learn_select`` ran pdr for 16 minutes, and a BMC at 8-bit keys reached 4 cycles. Until they decide, these properties rest on the checker's ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``, ``lists_within_capacity`` and ``kept_within_capacity`` in simulation. With the scan's old-position filter removed in a copy of the RTL, all five fired in ``learn_unit_random_z16`` in the simulator.
 
-These properties are not proved yet: the learner's lists and selection (above), the decoder's end of frame at its iteration limit, the bound on a lookup's answer once DRAM responds, the cache's ``read_id_free`` and ``line_not_in_flight``, and the receiver's ``report_in_time``. A fill takes eighteen cycles or more and the report watchdog 64, both longer than the bounds, so these three could not fail there and are left out, and the cache proof checks lines only while they are allocated and filling. The learner port is idle in the cache proof, so write-backs are not covered.
+These properties are not proved yet: the learner's lists and selection (above), and the bound on the scheduler's result once DRAM responds. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Running the tests in CI
 -----------------------
