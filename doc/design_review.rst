@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Every fault below but DM9, DM10 and AR4 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Row FP1 was found by a formal proof of the scheduler, not by a review. Every fault below but DM9, DM10 and AR4 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -182,3 +182,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - none
      - No fault. The port offers at most one request every two cycles, which is negligible next to a read of 288 beats or more.
      - scheduler checker assertions ``accept_recorded``, ``one_held_slot`` and the top tests ``flow_stress`` and ``flow_generation_wrap``
+   * - FP1
+     - A lookup waits on the scheduler's defect port while its job ends. The cache takes it in a cycle in which the slot's next job loads its own lookup, so the slot is live again in the next cycle and the cache holds two lookups of one slot. The stale one is dropped only by its generation.
+     - low
+     - The scheduler passes over the slot of the port's request until the cycle after that request is taken, so the slot is not live in that cycle and the cache drops the stale lookup before the next one arrives.
+     - formal proof ``job_scheduler-lookup`` (``one_lookup_per_slot``) and top test ``defect_stale_on_port``

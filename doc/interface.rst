@@ -616,6 +616,8 @@ Requests that meet
      - the later entry waits until the learning job's entry has been pushed after its write response
    * - a defect lookup whose job ends before its result
      - the lookup is dropped, no result is reported, and the slot's next job never sees its mask
+   * - a defect lookup still waiting on the scheduler's port when its job ends, and a lookup of the slot's next job
+     - the old lookup is held until the cache takes it and is then dropped with no result, and the next lookup of the slot is offered two cycles after that at the earliest
    * - a MASK_BAD result of a job whose 3-bit decode passed while the lookup was still live
      - the defect-bad flag is set when the result arrived before the job's status beat, the order is free
    * - a lookup while the learner holds the line and has not started its commit

@@ -138,6 +138,9 @@ module bs_job_scheduler (
   logic [GEN_W-1:0] defect_gen_q;
   key_t defect_key_q;
   logic defect_prefetch_q;
+  logic [NUM_SLOTS-1:0] defect_port_slot;
+  logic [NUM_SLOTS-1:0] lookup_waiting;
+  logic [NUM_SLOTS-1:0] prefetch_waiting;
   logic defect_load;
   logic [SLOT_W-1:0] defect_load_slot;
   logic defect_accept;
@@ -316,11 +319,17 @@ module bs_job_scheduler (
   // Prefetches and lookups wait per slot and go out through one register, lookups first and then
   // lowest slot first, so a busy cache never holds up sense requests. A request whose job has
   // left stays on the port until accepted, and the cache drops it because the slot is not live.
+  // The slot on the port is passed over until the cycle after its acceptance, so its live bit
+  // stays low for that cycle and the cache drops such a request before the slot's next job can
+  // send a lookup.
   assign defect_accept = defect.lookup_valid && defect.lookup_ready;
+  assign defect_port_slot = defect_valid_q ? NUM_SLOTS'(1) << defect_slot_q : '0;
+  assign lookup_waiting = slot_lookup_due & ~defect_port_slot;
+  assign prefetch_waiting = slot_prefetch_due & ~defect_port_slot;
   assign defect_load = (!defect_valid_q || defect_accept) &&
-      ((slot_lookup_due | slot_prefetch_due) != '0);
-  assign defect_load_slot = (slot_lookup_due != '0) ? lowest(slot_lookup_due) :
-      lowest(slot_prefetch_due);
+      ((lookup_waiting | prefetch_waiting) != '0);
+  assign defect_load_slot = (lookup_waiting != '0) ? lowest(lookup_waiting) :
+      lowest(prefetch_waiting);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -343,9 +343,10 @@ module bs_job_scheduler_checker
     end
   end
 
-  // A lookup is outstanding from its acceptance until its result, or until its slot stops being
-  // live, when the cache drops it. A slot's live bit is low for a cycle between two jobs, so no
-  // two lookups of one slot are outstanding and a wrapped generation cannot meet a stale lookup.
+  // A lookup is outstanding from its acceptance until its result, or until a cycle after its
+  // acceptance in which its slot is not live, when the cache drops it. A lookup left on the port
+  // by a job that has ended is taken with its slot not live, and the slot must stay so for the
+  // next cycle, or the next job's lookup finds it still outstanding.
   logic [NUM_SLOTS-1:0] owed_q;
 
   always_ff @(posedge clk) begin
