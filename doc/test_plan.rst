@@ -217,6 +217,8 @@ Top-level tests
      - a job that starts at the mask step in the slot a masked job just left decodes unmasked (DR3)
    * - ``defect_stale_lookup``, ``defect_result_at_end``
      - a lookup that outlives its timed-out job, and results that arrive around the end of their job at a sweep of fill latencies, never reach the slot's next job (DR8)
+   * - ``defect_stale_on_port``
+     - a lookup held on the scheduler's port by a pinned set while its job's read is cut short, taken only after the slot's next job has its own lookup waiting. The slot must not be live in the cycle after the stale lookup is taken, and every job ends as the model expects (FP1)
    * - ``defect_generation_wrap``
      - a stale lookup still waiting when the slot's generation comes round to its value again
    * - ``defect_shared_commit``

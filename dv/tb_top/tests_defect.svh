@@ -29,6 +29,40 @@ always @(posedge clk) begin
   end
 end
 
+// PORT PROBE
+// A lookup accepted while its slot is not live belongs to a job that has left. The probe keeps
+// whether the slot's next job had its own lookup waiting in that cycle and whether the slot was
+// live in the cycle after, when the cache judges the accepted lookup.
+logic        defect_stale_taken = 1'b0;  // in the last cycle
+int unsigned defect_lookups_taken = 0;
+int unsigned defect_stale_count = 0;
+int unsigned defect_stale_slot = 0;
+bit          defect_stale_next_due = 1'b0;
+bit          defect_stale_live_after = 1'b0;
+
+always @(posedge clk) begin
+  tid_t tid;
+  if (rst_n === 1'b1) begin
+    if (defect_stale_taken && dut.defect_link.slot_live[defect_stale_slot] !== 1'b0)
+      defect_stale_live_after = 1'b1;
+    defect_stale_taken = 1'b0;
+    if (dut.defect_link.lookup_valid === 1'b1 && dut.defect_link.lookup_ready === 1'b1 &&
+        dut.defect_link.lookup_prefetch === 1'b0) begin
+      tid = dut.defect_link.lookup_tid;
+      defect_lookups_taken++;
+      if (tid.slot < NUM_SLOTS && dut.defect_link.slot_live[tid.slot] === 1'b0) begin
+        defect_stale_taken = 1'b1;
+        defect_stale_count++;
+        defect_stale_slot = tid.slot;
+        defect_stale_next_due = dut.u_scheduler.slot_q[tid.slot].defect_due === 1'b1 &&
+            dut.u_scheduler.slot_q[tid.slot].defect_prefetch === 1'b0;
+      end
+    end
+  end else begin
+    defect_stale_taken = 1'b0;
+  end
+end
+
 // HELPERS
 task automatic defect_config(input logic [39:0] base, input int unsigned size_log2);
   reg_write_ok(ADDR_DEFECT_BASE_LO, base[31:0]);
@@ -520,6 +554,100 @@ task automatic test_defect_stale_lookup();
   flow_finish();
 endtask
 
+// DR8 at the defect port: a lookup waits on the port while its job is cut short and leaves, and
+// the slot's next job has its own lookup waiting when the cache takes the stale one.
+task automatic test_defect_stale_on_port();
+  logic [29:0] pinning[4];
+  logic [29:0] key_waiting;
+  logic [29:0] key_ending;
+  logic [29:0] key_later[2];
+  bit          used[logic [39:0]];
+  int unsigned set;
+  int          first;
+  int          reuse;
+  int unsigned taken;
+  longint      start;
+  defect_setup();
+  dram.set_latency(4, 20);
+  sink.ready_pct = 100;
+  set = $urandom_range(CACHE_SETS - 1);
+
+  // held fills pin every way of one set
+  dram.hold_reads = 1'b1;
+  foreach (pinning[i]) begin
+    pinning[i] = defect_key_in_set(set, used);
+    defect_page(pinning[i], 40 + i, RBER_CLEAN);
+    flow_submit(flow_new_tag(), pinning[i], PAGE_LOWER, STEP_HARD, STEP_MASK);
+  end
+  wait_idle();
+  if (dram.reads_open() != 4) tb_error($sformatf("%0d fills held, expected 4", dram.reads_open()));
+  first = model.jobs.size();
+
+  // a lookup into the pinned set holds the tag stage
+  key_waiting = defect_key_in_set(set, used);
+  defect_page(key_waiting, 44);
+  defect_write_entry(key_waiting, defect_stuck_entry(key_waiting, 44, 24, 0));
+  flow_submit(flow_new_tag(), key_waiting, PAGE_LOWER, STEP_MASK, STEP_MASK);
+  taken = defect_lookups_taken;
+  start = cycle;
+  while (defect_lookups_taken == taken && cycle - start < 20_000) @(posedge clk);
+  if (defect_lookups_taken == taken) tb_error("the lookup into the pinned set was not taken");
+  wait_cycles(20);
+
+  // the prefetch of the next job holds the address stage, so its lookup waits on the port
+  // while its read is cut short
+  key_ending = defect_key_in_set((set + 1) % CACHE_SETS, used);
+  defect_page(key_ending, 45);
+  flash.add_fault(key_ending, FAULT_TRUNCATE, 10);
+  flow_submit(flow_new_tag(), key_ending, PAGE_LOWER, STEP_MASK, STEP_MASK);
+  start = cycle;
+  while (!(dut.defect_link.lookup_valid === 1'b1 && dut.defect_link.lookup_prefetch === 1'b0) &&
+         cycle - start < 20_000)
+    @(posedge clk);
+
+  // two more jobs fill the slots, and one of them takes the slot of the job cut short
+  foreach (key_later[i]) begin
+    key_later[i] = defect_key_in_set((set + 2 + i) % CACHE_SETS, used);
+    defect_page(key_later[i], 46 + i);
+    defect_write_entry(key_later[i], defect_stuck_entry(key_later[i], 46 + i, 24, 0));
+    flow_submit(flow_new_tag(), key_later[i], PAGE_LOWER, STEP_MASK, STEP_MASK);
+  end
+  start = cycle;
+  reuse = -1;
+  while (reuse < 0 && cycle - start < 100_000) begin
+    @(posedge clk);
+    if (model.jobs[first+1].state == JOB_DONE) begin
+      for (int i = first + 2; i < first + 4; i++) begin
+        if (model.jobs[i].slot == model.jobs[first+1].slot &&
+            dut.u_scheduler.slot_q[model.jobs[i].slot].defect_due === 1'b1 &&
+            dut.u_scheduler.slot_q[model.jobs[i].slot].defect_prefetch === 1'b0)
+          reuse = i;
+      end
+    end
+  end
+  if (reuse < 0) tb_error("no later job took the slot of the job cut short");
+  if (dut.defect_link.lookup_valid !== 1'b1 || dut.defect_link.lookup_prefetch !== 1'b0 ||
+      dut.defect_link.lookup_tid.slot != model.jobs[first+1].slot)
+    tb_error("the lookup of the job cut short is not on the port");
+  if (defect_stale_count != 0) tb_error("a stale lookup was taken before the fills ended");
+
+  dram.hold_reads = 1'b0;
+  flow_finish();
+  if (defect_stale_count != 1 || defect_stale_slot != model.jobs[first+1].slot ||
+      !defect_stale_next_due)
+    tb_error($sformatf(
+             "%0d stale lookups taken, last of slot %0d with the next lookup waiting %0d",
+             defect_stale_count,
+             defect_stale_slot,
+             defect_stale_next_due
+             ));
+  if (defect_stale_live_after) tb_error("slot live in the cycle after its stale lookup was taken");
+  defect_expect_job(model.jobs[first], STATUS_OK, 1'b1, 1'b0);
+  defect_expect_job(model.jobs[first+1], STATUS_TRUNCATED, 1'b0, 1'b0);
+  defect_expect_job(model.jobs[first+2], STATUS_OK, 1'b1, 1'b0);
+  defect_expect_job(model.jobs[first+3], STATUS_OK, 1'b1, 1'b0);
+endtask
+
 // DR11: the entry address at every table size, with bases that wrap at 2^40.
 task automatic test_defect_table_size();
   logic [29:0] keys[4];
@@ -842,6 +970,7 @@ endtask
 `BS_TEST("defect_stuck_match", test_defect_stuck_match)
 `BS_TEST("defect_slot_reuse", test_defect_slot_reuse)
 `BS_TEST("defect_stale_lookup", test_defect_stale_lookup)
+`BS_TEST("defect_stale_on_port", test_defect_stale_on_port)
 `BS_TEST("defect_table_size", test_defect_table_size)
 `BS_TEST("defect_reset", test_defect_reset)
 `BS_TEST("defect_hit_no_cycle", test_defect_hit_no_cycle)
