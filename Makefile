@@ -319,7 +319,7 @@ FORMAL_TIMEOUT ?= 1800
 SBY ?= sby
 # A proof that finds a fault in the design stays in and is listed here with its known issue. It
 # must end in FAIL with a counterexample; a pass or any other end fails the target.
-FORMAL_XFAIL := job_scheduler-lookup
+FORMAL_XFAIL :=
 FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache \
   dec_front sched_order-count3 sched_order-count4 fifo
 

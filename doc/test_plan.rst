@@ -579,9 +579,9 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - passes
    * - no second lookup of a slot while one is outstanding
      - ``bs_job_scheduler``, 3 slots
-     - bounded, 16 cycles
+     - full, pdr
      - ``one_lookup_per_slot``
-     - fails at cycle 12, a known failure, see the known issues
+     - passes
    * - completion entries in the order the packets ended
      - ``bs_job_scheduler``, 3 slots
      - bounded, 20 cycles
@@ -620,6 +620,8 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``dec_front``
    * - every ready slot of the scheduler enters the decoding state at a dispatch
      - ``job_scheduler-ownership``
+   * - the scheduler loads a request of the port's own slot in the cycle that slot's lookup is taken
+     - ``job_scheduler-lookup``
    * - the receiver's timer limit one cycle longer than ``SENSE_TIMEOUT`` allows
      - ``sense_rx``
    * - the cache never joins a miss to the register that already holds its address

@@ -5,14 +5,13 @@ order
 
 [options]
 ownership: mode prove
-lookup: mode bmc
-lookup: depth 16
+lookup: mode prove
 order: mode bmc
 order: depth 20
 
 [engines]
 ownership: abc pdr
-lookup: smtbmc bitwuzla
+lookup: abc pdr
 order: smtbmc bitwuzla
 
 [script]
