@@ -18,20 +18,26 @@ module bs_job_scheduler (
 
   localparam int unsigned ORDER_LEVEL_W = $clog2(NUM_SLOTS + 1);
 
+  // The case functions assign a result and return it at the end, because coverage counts no arm
+  // that returns directly.
   function automatic read_mode_e read_mode(step_e step);
+    read_mode_e mode;
     case (step)
-      STEP_HARD: return READ_HARD;
-      STEP_SOFT2: return READ_SOFT2;
-      default: return READ_SOFT3;
+      STEP_HARD: mode = READ_HARD;
+      STEP_SOFT2: mode = READ_SOFT2;
+      default: mode = READ_SOFT3;
     endcase
+    return mode;
   endfunction
 
   function automatic drain_op_e send_op(status_e status);
+    drain_op_e op;
     case (status)
-      STATUS_OK: return DRAIN_SEND_DATA;
-      STATUS_ERASED: return DRAIN_SEND_ERASED;
-      default: return DRAIN_SEND_STATUS;
+      STATUS_OK: op = DRAIN_SEND_DATA;
+      STATUS_ERASED: op = DRAIN_SEND_ERASED;
+      default: op = DRAIN_SEND_STATUS;
     endcase
+    return op;
   endfunction
 
   function automatic slot_t finish(slot_t slot, status_e status);
@@ -70,11 +76,13 @@ module bs_job_scheduler (
   endfunction
 
   function automatic logic flags_fixed(slot_state_e state, drain_op_e op);
+    logic fixed;
     case (state)
-      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE, SLOT_FREE: return 1'b1;
-      SLOT_DRAINING: return op != DRAIN_CRC_CHECK;
-      default: return 1'b0;
+      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE, SLOT_FREE: fixed = 1'b1;
+      SLOT_DRAINING: fixed = op != DRAIN_CRC_CHECK;
+      default: fixed = 1'b0;
     endcase
+    return fixed;
   endfunction
 
   function automatic logic [SLOT_W-1:0] lowest(logic [NUM_SLOTS-1:0] slots);
