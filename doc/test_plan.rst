@@ -195,6 +195,8 @@ Top-level tests
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
      - the learner promotes 48 stuck cells of a page over three jobs, after which reads of the worn page fail their 3-bit decode and decode with the mask
+   * - ``learn_wait_run``
+     - two learning jobs of different codewords whose packets both end while DRAM reads are held, so the second waits in its slot while the learner runs for the first. A probe requires such cycles, and both entries must match the model
    * - ``learn_soft3_reads``
      - learning jobs on a noisy page whose latest read is 3-bit, with ``RELIABILITY`` at the strongest table entry and above it
    * - ``learn_*_soft3``
@@ -290,7 +292,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` is not yet part of CI, because two cover points are not hit. The Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit, and with the data of ``cache_stale_sweep`` added, which was written after that run, 98.9% of branches and 58 of 60 points. The file with the lowest line figure is ``bs_crc32_128.sv`` (11 of 33, its update-matrix functions), and the lowest branch figure is that of the scheduler (89 of 99). Verilator 5.052 never counts a case arm that returns straight from a function, which left nine of the scheduler's arms at zero although every test runs them (the arms of ``read_mode``, ``send_op`` and ``flags_fixed``). These functions now assign a result and return it at the end, and the scheduler's figure has not been measured by a whole run since. The points not hit are ``meet_learn_same_codeword`` and ``meet_lookup_held_line``.
+``make coverage`` is not yet part of CI, because two cover points are not hit. The Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit, and with the data of ``cache_stale_sweep`` added, which was written after that run, 98.9% of branches and 58 of 60 points. The file with the lowest line figure is ``bs_crc32_128.sv`` (11 of 33, its update-matrix functions), and the lowest branch figure is that of the scheduler (89 of 99). Verilator 5.052 never counts a case arm that returns straight from a function, which left nine of the scheduler's arms at zero although every test runs them (the arms of ``read_mode``, ``send_op`` and ``flags_fixed``). These functions now assign a result and return it at the end. The one other arm that 14 Verilator runs of top-level tests left at zero, a learning job that waits while the learner runs for another slot, is reached by ``learn_wait_run``. The scheduler's figure has not been measured by a whole run since. The points not hit are ``meet_learn_same_codeword`` and ``meet_lookup_held_line``.
 
 Cover points
 ------------

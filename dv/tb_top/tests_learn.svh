@@ -883,6 +883,53 @@ task automatic test_mask_fer();
 endtask
 
 // TEST PROCESSES
+// Two learning jobs whose packets both end while DRAM reads are held, so the learner's run of
+// the first cannot end and the second waits for it.
+int unsigned learn_wait_cycles = 0;  // a slot waits for the learner while another slot learns
+
+always @(posedge clk) begin
+  bit waiting;
+  bit learning;
+  waiting  = 1'b0;
+  learning = 1'b0;
+  for (int slot = 0; slot < NUM_SLOTS; slot++) begin
+    if (dut.u_scheduler.slot_q[slot].state === bs_sched_pkg::SLOT_LEARN_WAIT) waiting = 1'b1;
+    if (dut.u_scheduler.slot_q[slot].state === bs_sched_pkg::SLOT_LEARNING) learning = 1'b1;
+  end
+  if (rst_n === 1'b1 && waiting && learning) learn_wait_cycles++;
+end
+
+task automatic test_learn_wait_run();
+  logic [29:0]   key[2];
+  int unsigned   position[2][$];
+  int            index[2];
+  defect_entry_t entry;
+  longint        start;
+  learn_setup();
+  learn_set_cfg(4, 3, 8);
+  dram.hold_reads = 1'b1;
+  foreach (key[i]) begin
+    key[i] = flow_new_key();
+    learn_page(key[i], 30 + i, 6, 0, position[i]);
+  end
+  foreach (key[i]) learn_submit(key[i], STEP_HARD, STEP_SOFT2, 1'b1, index[i]);
+  start = cycle;
+  while (model.jobs[index[1]].state != JOB_DONE && cycle - start < 200_000) @(posedge clk);
+  wait_cycles(100);
+  dram.hold_reads = 1'b0;
+  learn_wait_idle();
+  foreach (key[i]) begin
+    learn_expect_job(index[i], STATUS_OK, 1'b1, "learning job");
+    entry = learn_image(key[i]);
+    foreach (position[i][n])
+    learn_expect_slot(entry, position[i][n], !learn_data_bit(key[i], position[i][n]), 1, 0,
+                      "first evidence");
+    learn_expect_dram(key[i]);
+  end
+  if (learn_wait_cycles == 0) tb_error("no learning job waited while the learner ran");
+  flow_finish();
+endtask
+
 `BS_TEST("learn_promote", test_learn_promote)
 `BS_TEST("learn_matching", test_learn_matching)
 `BS_TEST("learn_opposite", test_learn_opposite)
@@ -896,6 +943,7 @@ endtask
 `BS_TEST("learn_reset", test_learn_reset)
 `BS_TEST("learn_promote_then_mask", test_learn_promote_then_mask)
 `BS_TEST("learn_soft3_reads", test_learn_soft3_reads)
+`BS_TEST("learn_wait_run", test_learn_wait_run)
 `BS_TEST("mask_fer", test_mask_fer)
 
 final begin
