@@ -623,7 +623,7 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
    * - every ready slot of the scheduler enters the decoding state at a dispatch
      - ``job_scheduler-ownership``
    * - the scheduler loads a request of the port's own slot in the cycle that slot's lookup is taken
-     - ``job_scheduler-lookup``
+     - ``job_scheduler-lookup`` in its earlier bounded form (16 cycles, counterexample at cycle 13). The pdr form had found no counterexample when it timed out after 1,800 s
    * - the receiver's timer limit one cycle longer than ``SENSE_TIMEOUT`` allows
      - ``sense_rx``
    * - the cache never joins a miss to the register that already holds its address
