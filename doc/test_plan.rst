@@ -197,6 +197,8 @@ Top-level tests
      - reset after the packet of a learning job, at its lookup, its write burst and its response, an APB access in the first cycle after reset, and learning on the same codeword afterwards
    * - ``learn_promote_then_mask``
      - the learner promotes 48 stuck cells of a page over three jobs, after which reads of the worn page fail their 3-bit decode and decode with the mask
+   * - ``learn_wait_run``
+     - two learning jobs of different codewords whose packets both end while DRAM reads are held, so the second waits in its slot while the learner runs for the first. A probe requires such cycles, and both entries must match the model
    * - ``learn_soft3_reads``
      - learning jobs on a noisy page whose latest read is 3-bit, with ``RELIABILITY`` at the strongest table entry and above it
    * - ``learn_*_soft3``
@@ -219,6 +221,8 @@ Top-level tests
      - a job that starts at the mask step in the slot a masked job just left decodes unmasked (DR3)
    * - ``defect_stale_lookup``, ``defect_result_at_end``
      - a lookup that outlives its timed-out job, and results that arrive around the end of their job at a sweep of fill latencies, never reach the slot's next job (DR8)
+   * - ``defect_stale_on_port``
+     - a lookup held on the scheduler's port by a pinned set while its job's read is cut short, taken only after the slot's next job has its own lookup waiting. The slot must not be live in the cycle after the stale lookup is taken, and every job ends as the model expects (FP1)
    * - ``defect_generation_wrap``
      - a stale lookup still waiting when the slot's generation comes round to its value again
    * - ``defect_shared_commit``
@@ -586,9 +590,9 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - passes
    * - no second lookup of a slot while one is outstanding
      - ``bs_job_scheduler``, 3 slots
-     - bounded, 16 cycles
+     - full, pdr
      - ``one_lookup_per_slot``
-     - fails at cycle 12, a known failure, see the known issues
+     - passes
    * - completion entries in the order the packets ended
      - ``bs_job_scheduler``, 3 slots
      - bounded, 20 cycles
@@ -642,6 +646,8 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``dec_front``
    * - every ready slot of the scheduler enters the decoding state at a dispatch
      - ``job_scheduler-ownership``
+   * - the scheduler loads a request of the port's own slot in the cycle that slot's lookup is taken
+     - ``job_scheduler-lookup`` in its earlier bounded form (16 cycles, counterexample at cycle 13). The pdr form had found no counterexample when it timed out after 1,800 s
    * - the receiver's timer limit one cycle longer than ``SENSE_TIMEOUT`` allows
      - ``sense_rx``
    * - the cache never joins a miss to the register that already holds its address

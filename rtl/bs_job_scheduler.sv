@@ -18,20 +18,26 @@ module bs_job_scheduler (
 
   localparam int unsigned ORDER_LEVEL_W = $clog2(NUM_SLOTS + 1);
 
+  // The case functions assign a result and return it at the end, because coverage counts no arm
+  // that returns directly.
   function automatic read_mode_e read_mode(step_e step);
+    read_mode_e mode;
     case (step)
-      STEP_HARD: return READ_HARD;
-      STEP_SOFT2: return READ_SOFT2;
-      default: return READ_SOFT3;
+      STEP_HARD: mode = READ_HARD;
+      STEP_SOFT2: mode = READ_SOFT2;
+      default: mode = READ_SOFT3;
     endcase
+    return mode;
   endfunction
 
   function automatic drain_op_e send_op(status_e status);
+    drain_op_e op;
     case (status)
-      STATUS_OK: return DRAIN_SEND_DATA;
-      STATUS_ERASED: return DRAIN_SEND_ERASED;
-      default: return DRAIN_SEND_STATUS;
+      STATUS_OK: op = DRAIN_SEND_DATA;
+      STATUS_ERASED: op = DRAIN_SEND_ERASED;
+      default: op = DRAIN_SEND_STATUS;
     endcase
+    return op;
   endfunction
 
   function automatic slot_t finish(slot_t slot, status_e status);
@@ -70,11 +76,13 @@ module bs_job_scheduler (
   endfunction
 
   function automatic logic flags_fixed(slot_state_e state, drain_op_e op);
+    logic fixed;
     case (state)
-      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE, SLOT_FREE: return 1'b1;
-      SLOT_DRAINING: return op != DRAIN_CRC_CHECK;
-      default: return 1'b0;
+      SLOT_DRAIN_WAIT, SLOT_LEARN_WAIT, SLOT_LEARNING, SLOT_COMPLETE, SLOT_FREE: fixed = 1'b1;
+      SLOT_DRAINING: fixed = op != DRAIN_CRC_CHECK;
+      default: fixed = 1'b0;
     endcase
+    return fixed;
   endfunction
 
   function automatic logic [SLOT_W-1:0] lowest(logic [NUM_SLOTS-1:0] slots);
@@ -138,6 +146,9 @@ module bs_job_scheduler (
   logic [GEN_W-1:0] defect_gen_q;
   key_t defect_key_q;
   logic defect_prefetch_q;
+  logic [NUM_SLOTS-1:0] defect_port_slot;
+  logic [NUM_SLOTS-1:0] lookup_waiting;
+  logic [NUM_SLOTS-1:0] prefetch_waiting;
   logic defect_load;
   logic [SLOT_W-1:0] defect_load_slot;
   logic defect_accept;
@@ -316,11 +327,17 @@ module bs_job_scheduler (
   // Prefetches and lookups wait per slot and go out through one register, lookups first and then
   // lowest slot first, so a busy cache never holds up sense requests. A request whose job has
   // left stays on the port until accepted, and the cache drops it because the slot is not live.
+  // The slot on the port is passed over until the cycle after its acceptance, so its live bit
+  // stays low for that cycle and the cache drops such a request before the slot's next job can
+  // send a lookup.
   assign defect_accept = defect.lookup_valid && defect.lookup_ready;
+  assign defect_port_slot = defect_valid_q ? NUM_SLOTS'(1) << defect_slot_q : '0;
+  assign lookup_waiting = slot_lookup_due & ~defect_port_slot;
+  assign prefetch_waiting = slot_prefetch_due & ~defect_port_slot;
   assign defect_load = (!defect_valid_q || defect_accept) &&
-      ((slot_lookup_due | slot_prefetch_due) != '0);
-  assign defect_load_slot = (slot_lookup_due != '0) ? lowest(slot_lookup_due) :
-      lowest(slot_prefetch_due);
+      ((lookup_waiting | prefetch_waiting) != '0);
+  assign defect_load_slot = (lookup_waiting != '0) ? lowest(lookup_waiting) :
+      lowest(prefetch_waiting);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
