@@ -489,9 +489,11 @@ package tb_decoder_pkg;
   endfunction
 
   // A valid matrix image of random layer sizes, for the all-zero codeword only. Style 0
-  // alternates layers of 8 and 48 edges, style 1 fills all 640 entries, style 2 draws sizes.
-  function automatic void random_matrix(tb_rng rng, int unsigned style,
-                                        ref matrix_entry_t image[$]);
+  // alternates layers of 8 and 48 edges, style 1 fills all 640 entries, style 2 draws sizes. A
+  // weight limit trims the layers to that many edges a column and deals the columns out in turn,
+  // as the matrix check of the register block requires.
+  function automatic void random_matrix(tb_rng rng, int unsigned style, ref matrix_entry_t image[$],
+                                        input int unsigned weight_limit = 0);
     int unsigned   size[NUM_LAYERS];
     int unsigned   total;
     int unsigned   columns[NUM_COLS];
@@ -518,6 +520,14 @@ package tb_decoder_pkg;
         total++;
       end
     end
+    if (weight_limit != 0) begin
+      for (int k = 0; total > NUM_COLS * weight_limit; k = (k + 1) % NUM_LAYERS) begin
+        if (size[k] > MIN_LAYER_EDGES) begin
+          size[k]--;
+          total--;
+        end
+      end
+    end
 
     // every column once, spread over the layers, then random columns to fill them
     foreach (columns[c]) columns[c] = c;
@@ -528,11 +538,20 @@ package tb_decoder_pkg;
       columns[pick] = swap;
     end
     foreach (taken[k, c]) taken[k][c] = 1'b0;
-    for (int c = 0, k = 0; c < NUM_COLS; k = (k + 1) % NUM_LAYERS) begin
-      if (layer_columns[k].size() < size[k]) begin
-        layer_columns[k].push_back(columns[c]);
-        taken[k][columns[c]] = 1'b1;
-        c++;
+    if (weight_limit != 0) begin
+      for (int k = 0, c = 0; k < NUM_LAYERS; k++) begin
+        while (layer_columns[k].size() < size[k]) begin
+          layer_columns[k].push_back(columns[c]);
+          c = (c + 1) % NUM_COLS;
+        end
+      end
+    end else begin
+      for (int c = 0, k = 0; c < NUM_COLS; k = (k + 1) % NUM_LAYERS) begin
+        if (layer_columns[k].size() < size[k]) begin
+          layer_columns[k].push_back(columns[c]);
+          taken[k][columns[c]] = 1'b1;
+          c++;
+        end
       end
     end
     for (int k = 0; k < NUM_LAYERS; k++) begin

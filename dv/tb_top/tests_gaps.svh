@@ -187,7 +187,7 @@ task automatic test_flow_hazard_top();
 
   // other shapes of matrix, on which the pool's words do not decode
   for (int style = 0; style < 3; style++) begin
-    tb_decoder_pkg::random_matrix(rng, style, image);
+    tb_decoder_pkg::random_matrix(rng, style, image, MAX_COLUMN_WEIGHT);
     gaps_load_image(image);
     reg_write_ok(ADDR_STAT_CLEAR, 32'h1);
     flow_set_iter_limits(2, 2, 1, 1);
