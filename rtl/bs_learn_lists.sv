@@ -9,8 +9,7 @@ module bs_learn_lists
     input  logic                                         rst_n,
     input  logic [3:0]                                   promote_threshold,
     input  logic [3:0]                                   age_limit,
-    input  logic                                         capture_valid,
-    input  logic [BEAT_INDEX_W-1:0]                      capture_beat,
+    input  logic [ENTRY_BEATS-2:0]                       capture_select,  // bit 0 for slot beat 1
     input  logic [AXI_DATA_W-1:0]                        capture_data,
     input  logic                                         init,           // pulse before the scan
     input  logic [SLOT_COUNT_W-1:0]                      init_count,
@@ -100,9 +99,13 @@ module bs_learn_lists
   assign capture_slots = capture_data;
 
   always_ff @(posedge clk) begin
-    if (capture_valid && capture_beat != '0 && 32'(capture_beat) < ENTRY_BEATS) begin
-      for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
-        old_slot_q[SLOTS_PER_BEAT*(32'(capture_beat)-1)+lane] <= capture_slots[lane];
+    if (capture_select != '0) begin
+      for (int beat = 0; beat < ENTRY_BEATS - 1; beat++) begin
+        if (capture_select[beat]) begin
+          for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
+            old_slot_q[SLOTS_PER_BEAT*beat+lane] <= capture_slots[lane];
+          end
+        end
       end
     end else if (probe_valid) begin
       old_slot_q[probe_index] <= updated;

@@ -144,22 +144,23 @@ module bs_stuck_learner
   end
 
   // Entry beats are written into the lists a cycle after they arrive, so the port's input delay
-  // does not meet the write select of the old list.
-  logic                    capture_q;
-  logic [BEAT_INDEX_W-1:0] capture_beat_q;
-  logic [AXI_DATA_W-1:0]   capture_data_q;
+  // does not meet the write select of the old list. The beat is decoded ahead of that register,
+  // because the select fans out to every old slot.
+  logic [ENTRY_BEATS-2:0] capture_select_q;  // bit 0 for slot beat 1
+  logic [ AXI_DATA_W-1:0] capture_data_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      capture_q <= 1'b0;
+      capture_select_q <= '0;
     end else begin
-      capture_q <= capture;
+      for (int beat = 1; beat < ENTRY_BEATS; beat++) begin
+        capture_select_q[beat-1] <= capture && 32'(entry.beat_index) == beat;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (capture) begin
-      capture_beat_q <= entry.beat_index;
       capture_data_q <= entry.beat_data;
     end
   end
@@ -320,8 +321,7 @@ module bs_stuck_learner
       .rst_n            (rst_n),
       .promote_threshold(promote_threshold_q),
       .age_limit        (age_limit_q),
-      .capture_valid    (capture_q),
-      .capture_beat     (capture_beat_q),
+      .capture_select   (capture_select_q),
       .capture_data     (capture_data_q),
       .init             (scan_start_q),
       .init_count       (old_count_q),

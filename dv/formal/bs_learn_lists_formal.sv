@@ -10,8 +10,7 @@ module bs_learn_lists_formal
     input logic                          rst_n,
     input logic [3:0]                    promote_threshold,
     input logic [3:0]                    age_limit,
-    input logic                          capture_valid,
-    input logic [BEAT_INDEX_W-1:0]       capture_beat,
+    input logic [ENTRY_BEATS-2:0]        capture_select,
     input logic [AXI_DATA_W-1:0]         capture_data,
     input logic                          init,
     input logic [SLOT_COUNT_W-1:0]       free_count,
@@ -71,8 +70,7 @@ module bs_learn_lists_formal
       .rst_n            (rst_n),
       .promote_threshold(promote_threshold),
       .age_limit        (age_limit),
-      .capture_valid    (capture_valid),
-      .capture_beat     (capture_beat),
+      .capture_select   (capture_select),
       .capture_data     (capture_data),
       .init             (init),
       .init_count       (init_count),
@@ -241,8 +239,9 @@ module bs_learn_lists_formal
       assume (!rst_n);
     end
     if (rst_n) begin
-      assume (!init || (phase_q == PH_LOAD && old_ascending && !capture_valid));
-      assume (!capture_valid || phase_q == PH_LOAD);
+      assume ($onehot0(capture_select));
+      assume (!init || (phase_q == PH_LOAD && old_ascending && capture_select == '0));
+      assume (capture_select == '0 || phase_q == PH_LOAD);
       assume (!probe_valid || (phase_q == PH_SCAN && 32'(probe_index) < 32'(count_q) &&
                                !probed_q[probe_index] && 32'(probe_index) == 32'(probes_q)));
       assume (!found_valid || phase_q == PH_SCAN);
