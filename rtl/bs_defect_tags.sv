@@ -81,6 +81,7 @@ module bs_defect_tags
   entry_addr_t [NUM_MSHRS-1:0]              mshr_addr_q;
   logic                                     hold_q;
   logic        [LINE_W-1:0]                 hold_line_q;
+  logic        [CACHE_WAYS-1:0]             hold_way_q;  // held line in the stage's set, one-hot
 
   // TAG STAGE REGISTER
   logic                                     stage_valid_q;
@@ -271,8 +272,7 @@ module bs_defect_tags
           fill_done_line[WAY_W-1:0] == WAY_W'(way)) begin
         way_state[way] = fill_done_bad ? LINE_INVALID : LINE_VALID;
       end
-      if (commit_done && commit_error && stage_set_hot_q[hold_line_q[LINE_W-1:WAY_W]] &&
-          hold_line_q[WAY_W-1:0] == WAY_W'(way)) begin
+      if (commit_done && commit_error && hold_way_q[way]) begin
         way_state[way] = refill ? LINE_FILLING : LINE_INVALID;
       end
 
@@ -322,7 +322,7 @@ module bs_defect_tags
            on_way(stage_set_hot_q, fill_done_line, WAY_W'(way))) ||
           (expander_pin && on_way(stage_set_hot_q, expander_pin_line, WAY_W'(way))) ||
           (answer_pin && on_way(stage_set_hot_q, answer_pin_line, WAY_W'(way))) ||
-          (hold_event && on_way(stage_set_hot_q, hold_line_q, WAY_W'(way)));
+          (hold_event && hold_way_q[way]);
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         way_pinned[way] = way_pinned[way] ||
             (join_holds_line[client] && on_way(stage_set_hot_q, join_line_q[client], WAY_W'(way)));
@@ -702,6 +702,21 @@ module bs_defect_tags
     end
     if (answer_start) begin
       hold_line_q <= answer_line;
+    end
+  end
+
+  // The held line's way in the stage's set is registered, because the pins and the victim choice
+  // that read it sit on the stage's load path.
+  logic [LINE_W-1:0] hold_line_next;
+  logic [ SET_W-1:0] stage_set_next;
+
+  assign hold_line_next = answer_start ? answer_line : hold_line_q;
+  assign stage_set_next = (in_ready && in_valid) ? in_set : set;
+
+  always_ff @(posedge clk) begin
+    for (int way = 0; way < CACHE_WAYS; way++) begin
+      hold_way_q[way] <= hold_line_next[LINE_W-1:WAY_W] == stage_set_next &&
+          hold_line_next[WAY_W-1:0] == WAY_W'(way);
     end
   end
 
