@@ -706,17 +706,29 @@ module bs_defect_tags
   end
 
   // The held line's way in the stage's set is registered, because the pins and the victim choice
-  // that read it sit on the stage's load path.
-  logic [LINE_W-1:0] hold_line_next;
-  logic [ SET_W-1:0] stage_set_next;
+  // that read it sit on the stage's load path. Each compare is made ahead of the load and answer
+  // selects, which come late.
+  function automatic logic [CACHE_WAYS-1:0] way_of(logic [LINE_W-1:0] line,
+                                                   logic [SET_W-1:0] line_set);
+    way_of = '0;
+    if (line[LINE_W-1:WAY_W] == line_set) begin
+      way_of[line[WAY_W-1:0]] = 1'b1;
+    end
+  endfunction
 
-  assign hold_line_next = answer_start ? answer_line : hold_line_q;
-  assign stage_set_next = (in_ready && in_valid) ? in_set : set;
+  logic [CACHE_WAYS-1:0] hold_way_loaded;
+  logic [CACHE_WAYS-1:0] answer_way_loaded;
+  logic [CACHE_WAYS-1:0] answer_way_kept;
+
+  assign hold_way_loaded   = way_of(hold_line_q, in_set);
+  assign answer_way_loaded = way_of(answer_line, in_set);
+  assign answer_way_kept   = way_of(answer_line, set);
 
   always_ff @(posedge clk) begin
-    for (int way = 0; way < CACHE_WAYS; way++) begin
-      hold_way_q[way] <= hold_line_next[LINE_W-1:WAY_W] == stage_set_next &&
-          hold_line_next[WAY_W-1:0] == WAY_W'(way);
+    if (in_ready && in_valid) begin
+      hold_way_q <= answer_start ? answer_way_loaded : hold_way_loaded;
+    end else if (answer_start) begin
+      hold_way_q <= answer_way_kept;
     end
   end
 
