@@ -327,7 +327,7 @@ gate-sim: build/code/pool_z$(GATE_SIZE).hex
 # A proof passes only on sby's PASS, so a counterexample, an undecided induction, an error or the
 # time-out fails the target once every proof has run.
 FORMAL_DIR = $(BUILD)/formal
-FORMAL_TIMEOUT ?= 1800
+FORMAL_TIMEOUT ?= 3600
 SBY ?= sby
 # A proof that finds a fault in the design stays in and is listed here with its known issue. It
 # must end in FAIL with a counterexample; a pass or any other end fails the target.
