@@ -6,24 +6,15 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``), after two attempts, has no routed result. The first attempt, with the ports timed on ``clk``, was stopped after the clock tree: latency 240 to 501 ps and 261 ps of skew put about 60,000 endpoints into hold repair, which stopped at its cap of 55,556 buffers, and the worst setup slack fell from +289 to -24 ps. The second, with the ports on ``clk_ports`` and the hold hook, was stopped in global placement after 20 minutes on a shared machine. Synthesis of this build gives 252,092 cells and 33 macros. There is no DRC count, no slack after routing and no equivalence proof of the top's routed netlist.
-- Coverage (``make coverage``) is not yet in CI, because two cover points of the test plan are not hit: ``meet_learn_same_codeword`` (a learner run and a job of the same codeword meeting in the scheduler) and ``meet_lookup_held_line`` (a lookup of a line the learner holds). The figures are met: over the RTL, the Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches with 56 of 60 cover points, and 98.9% of branches with 58 of 60 once ``cache_stale_sweep`` had run as well.
-
-Failing tests and proofs
-------------------------
-
-- ``dec_flip`` (xfail): with check-node magnitudes of 7 its search finds no frame whose pass after the ending pass flips a hard decision, in 4,000 seeds of 2-bit reads at 0.5 to 0.7 % errors, and an offline search of about 700 3-bit frames near the threshold found none either. The rule that drops the X writes of later passes (DR2) has no test until such frames are found. The syndrome check of every success in the decoder and top-level testbenches still holds X to the checked word.
-- ``make formal``, proof ``job_scheduler-lookup`` (listed as a known failure): a lookup loaded onto the defect port in the cycle its job completes is accepted after the slot's next job has started, so two lookups of one slot are outstanding. The cache drops the stale one by its generation, so no wrong mask is built, but the checkers' ``one_lookup_per_slot`` and ``one_lookup_a_slot`` do not hold in that case. No simulation test reaches it.
-
-Features not yet built
-----------------------
-
-- Not proved formally: the learner's lists (no position twice, at most 64 slots) and that it writes an entry only inside a run, the decoder's end of a frame at its iteration limit, the bound on a lookup's answer once DRAM responds, and the cache's write-backs (the learner port is idle in the cache proof). The receiver and cache proofs are bounded at 10 cycles, and two cache assertions (``read_id_free``, ``line_not_in_flight``) cannot fail within that bound.
+- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz in its own estimate of layout, by 54 ps (total -72 ps) on the APB read from ``psel`` to the read-data register, whose input delay takes 40 % of the period. The worst path moves between runs by tens of picoseconds: two fixes made here (the learner's capture select decoded before its register, and the held line's way registered in the cache's tag stage) removed the earlier worst paths at -32 and -4 ps, the same RTL with the first form of the second fix gave -0.08 ps, and the RTL before these changes gave +27 ps. The next step is to register the APB request before the read multiplexer, which costs one wait state on every register access and changes the interface note.
+- Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
+- The formal proofs of the learner's lists (no position twice, at most 64 slots) and of its overflow selection did not decide in several forms of their harnesses (k-induction, pdr and bounded runs of 10 to 20 minutes each), so ``learn_lists`` and ``learn_select`` are not in ``make formal``. These properties rest on the learner checker's assertions in simulation, and the lists harness assumes the scan's probe and find order, which no proof gives. Not proved either is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 
 Verification weaknesses
 -----------------------
 
-- ``defect_fill_end_lookup`` and ``defect_commit_waits_owner`` place the last R beat by a sweep of release times, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
+- ``dec_flip`` reaches a flip in the pass after the ending pass (DR2) only on the team's base matrix with every shift zero, where each lane decodes on its own on a graph with 4-cycles. On the team's own matrix no such frame is known: the test's earlier search and offline searches of about 12,700 frames with weak, wrong and erased bits found none. In every early-ended frame the slot model still flags any X write of a later pass.
+- ``defect_fill_end_lookup``, ``defect_commit_waits_owner`` and ``defect_lookup_held_line`` place the last R beat or the lookup by a sweep of release times or delays, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
 - The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model never replaces a line, and liveness is checked as reachability, not as freedom from starvation. The models were not checked again after the abandon was made to release the learner's pin in its own cycle.
 - ``DEFECT_HITS`` is checked exactly only where jobs run alone (``defect_hit``, ``flow_stats_saturate``, ``defect_fill_end_lookup``) and within bounds elsewhere, because hit and miss counts depend on cache timing.
@@ -32,8 +23,9 @@ Verification weaknesses
 - The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
 - ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
-- Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. The result of ``make gate-sim`` comes from a netlist synthesized before the latest scheduler, cache and learner changes.
+- Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. ``make gate-sim`` passed on a Z = 16 netlist synthesized from the RTL before the column-weight rule, the scheduler's lookup fix and the review's module splits, and was not run again on the final RTL. The synthesized netlist of ``top_z16`` has no equivalence proof, because a 1,500 s run of the proof gave no answer.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
+- CI time is measured only on this 8-core machine (30 minutes for ``.ci/run`` with other work beside it). On 2 cores it is estimated at about 102 minutes from the CPU totals, not measured. There the top-level Verilator build may exceed ``BUILD_TIMEOUT`` (1,800 s), and the scheduler's ownership proof, whose pdr takes 8 to 20 minutes here, runs on a single job beside the tests.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
 
 Design weaknesses
@@ -50,6 +42,7 @@ Design weaknesses
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
-- Synthesis leaves the whole block only a few picoseconds of margin in its own estimate of layout, on the formatter's CRC path, so the full-size block may miss 480 MHz after layout.
+- Synthesis leaves the whole block no margin in its own estimate of layout, so the full-size block will miss 480 MHz after layout until the paths above are fixed.
+- Hold repair of the whole block at Z = 16 needs about 70,000 buffers. The 50 ps clock uncertainty counts at hold, so registers that keep their value through a multiplexer on their own output fail by a few picoseconds (54,651 such paths, 41,562 of them in the slot buffer, whose RAMs are flops at Z = 16). The ports' virtual clock takes one latency for both corners, so about 640 port paths fail hold by up to 210 ps before repair. No timing mode per corner is used.
 - The port delays are given against the virtual clock ``clk_ports``, which the layout aligns with the clock tree. The slot buffer alone then needs about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

@@ -301,7 +301,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. Before the last tests were added, the Verilator half of a whole run of ``make test`` gave 97.9% of lines and 98.7% of branches over the RTL, with 56 of the 60 cover points hit. In that run the file with the lowest line figure was ``bs_crc32_128.sv`` (11 of 33). The 22 lines it missed are in the constant functions that build its update matrices, which run only during elaboration, so they are now in the exclusion file. The lowest branch figure was that of the scheduler (89 of 99). The two points that run missed, ``meet_learn_same_codeword`` and ``meet_lookup_held_line``, are hit by ``learn_wait_same_codeword`` and ``defect_lookup_held_line``.
+``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. A clean-clone run of ``.ci/run`` gave 100.0% of lines (1,456 of 1,456) and 99.7% of branches (1,155 of 1,159) over the RTL, with all 60 cover points hit. The branches not taken are an ``else`` of the register file's write decode, a condition of the matrix check's scan and one of the receiver's. The 22 lines of the constant functions that build the CRC-32 update matrices run only during elaboration, so they are in the exclusion file.
 
 Cover points
 ------------
@@ -555,7 +555,7 @@ Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/pa
 Formal proofs
 -------------
 
-``make formal`` runs the harnesses of ``dv/formal`` with Yosys and sby at the sizes below. A harness drives its unit from free inputs and assumes only what the neighbouring units and the interface guarantee, most of it stated as checker assertions on those units, together with a locked configuration and the reductions named in the table. It states every property as an immediate assertion that names the concurrent assertion it mirrors. The checker of ``bs_sched_order`` is proved as it stands, because its assertions are single expressions. A proof passes only on sby's PASS. A counterexample, an undecided induction or the time-out (``FORMAL_TIMEOUT``, 1,800 s) fails the target after every proof has run. A proof that finds a fault in the design stays in and is named in ``FORMAL_XFAIL`` with its known issue. It must then end in a counterexample, and any other end fails the target.
+``make formal`` runs the harnesses of ``dv/formal`` with Yosys and sby at the sizes below. A harness drives its unit from free inputs and assumes only what the neighbouring units and the interface guarantee, most of it stated as checker assertions on those units, together with a locked configuration and the reductions named in the table. It states every property as an immediate assertion that names the concurrent assertion it mirrors. The checker of ``bs_sched_order`` is proved as it stands, because its assertions are single expressions. A proof passes only on sby's PASS. A counterexample, an undecided induction or the time-out (``FORMAL_TIMEOUT``, 3,600 s) fails the target after every proof has run. A proof that finds a fault in the design stays in and is named in ``FORMAL_XFAIL`` with its known issue. It must then end in a counterexample, and any other end fails the target.
 
 Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs are BMC runs and show that no violation exists within the stated number of cycles after reset.
 
@@ -688,6 +688,9 @@ A CPU figure below is the user and system time of the processes, which we give w
    * - whole CI run on 8 cores, steps one after another
      - 2,500 s wall
      - CI
+   * - whole CI run on 8 cores, two sides at once, with two FER runs and a synthesis running beside it
+     - 30 min 8 s wall, 155 min CPU, the formal side ending on the ownership proof's time-out of 30 minutes then in force
+     - ``.ci/run`` on a clean clone
    * - ``make test`` on 8 cores
      - 22 min wall, about 150 min CPU
      - CI

@@ -30,7 +30,7 @@ Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD control
 
 ## Features
 
-- APB4 register block with matrix load and validated commit, LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
+- APB4 register block with matrix load and a validated commit (layer sizes, column range, no column twice in a layer, every column used, at most four layers a column), LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
 - Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, escalation from hard retry to 2-bit and 3-bit soft and the mask-assisted step, defect lookups and prefetches, and the hand-off of cleanly decoded jobs to the learner.
 - Sense receiver with read-disagreement plane, erased-page detection, and truncation, overrun, timeout and identifier checks.
 - Layered self-corrected offset min-sum decoder, one circulant per cycle across 256 lanes, with companded channel values, compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
@@ -54,17 +54,17 @@ The list of what is missing or failing is in [doc/known_issues.rst](doc/known_is
 
 ## Build and test
 
-The test command is `make lint elab test formal mutants mutants-equiv`. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
+The test command is `make lint elab test coverage formal mutants mutants-equiv`. CI (`.ci/run`) runs it as two chains side by side, `make lint elab formal` on a quarter of the cores and `make test coverage mutants mutants-equiv` on all of them, and fails if either fails. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
 
 | target | what it does |
 | --- | --- |
-| `make lint` | Verilator and slang lint of every shipped file list, Verible format check |
+| `make lint` | Verilator and slang lint of every shipped file list, Verible parse and format check, and the register header against the interface note and the register model |
 | `make elab` | synthesis lint of the whole design: no latch, loop, undriven or multiply driven net |
 | `make test` | every unit and top-level test in the simulator and in Verilator, the Verilator builds instrumented for coverage |
 | `make formal` | the formal proofs of [doc/test_plan.rst](doc/test_plan.rst) at small sizes |
 | `make mutants` | the mutation table, each fault applied to a copy and run against its test |
 | `make mutants-equiv` | the equivalence proofs of the mutants that no test can kill |
-| `make coverage` | line, branch and cover-point figures from the data of `make test` (not in CI yet, see the known issues) |
+| `make coverage` | line, branch and cover-point figures from the data of `make test`, at least 90% and 90% and every cover point hit |
 | `make patch-faults` | deliberate test bugs in the defect-map cache's tag-stage bypasses, each against its test (not in CI) |
 | `make synth` | synthesis for ASAP7 at the slow corner (not in CI) |
 | `make pnr` | synthesis, layout at both corners, layout checks and equivalence proofs of each layout build, then `make gate-sim` (not in CI), see [doc/layout.rst](doc/layout.rst) |
@@ -85,11 +85,14 @@ Each figure names the make target that measured it. The targets are the customer
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 59 against 63, 0.94 times, no success on another word | `make fer` |
 | frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 60 against 363 at w = 3.45, 0.17 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
-| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +27 ps, no negative slack, 316,207 cells, 149 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
-| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +242 ps, 194,377 cells, 113 macros | `make synth` |
+| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | -54 ps, total -72 ps, on the APB read from `psel` to the read-data register (missed, see the known issues), 319,449 cells, 149 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
+| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, 193,200 cells, 113 macros | `make synth` |
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +407 / +37 ps, BC +818 / +2 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
-| whole block at Z = 16 after layout | at least 0 ps, clean, proved | not finished (missed after two attempts, see the known issues) | `make pnr` (build `top_z16`) |
-| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 97.9% and 98.9%, 58 of 60 cover points (missed, see the known issues) | `make test` then `make coverage` |
-| synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass | `make gate-sim` |
+| whole block at Z = 16 after layout | at least 0 ps, clean, proved | not finished after four attempts: after global route +37.6 ps setup (WC) and +1.4 ps hold (BC), then 2,429 violations after detailed route and the extraction refused (missed, see the known issues) | `make pnr` (build `top_z16`) |
+| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.7%, 60 of 60 cover points | `make test` then `make coverage` |
+| synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on a netlist of the RTL before the latest changes (see the known issues) | `make gate-sim` |
+| formal proofs at small sizes | every listed proof passes | 12 of 12 pass, 8 full proofs and 4 bounded (see the test plan); the learner's list proofs do not decide and are not listed (missed, see the known issues) | `make formal` |
+| mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
+| register header against the interface note and the register model | no difference | 23 registers, 52 fields, 15 reset values and 29 codes, no difference | `make lint` |
 
-The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. Two cover points are not yet hit, so coverage is not in CI, and one formal proof finds a design fault. Both are listed in the known issues.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0: the whole block misses 480 MHz in synthesis by 54 ps and its layout at Z = 16 does not close. Both are listed in the known issues.
