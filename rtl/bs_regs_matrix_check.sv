@@ -26,7 +26,7 @@ module bs_regs_matrix_check (
   localparam int unsigned LAYER_COUNT_W = LAYER_W + 1;
   localparam int unsigned LAYER_EDGES_W = EDGE_POS_W;
   localparam logic [LAYER_EDGES_W-1:0] LAYER_EDGES_CAP = LAYER_EDGES_W'(MAX_LAYER_EDGES + 1);
-  localparam int unsigned WEIGHT_W = $clog2(MAX_COLUMN_WEIGHT + 1);
+  localparam int unsigned WEIGHT_W = $clog2(MAX_COLUMN_WEIGHT + 2);  // counts up to one too many
 
   // ISSUE
   logic issuing_q;
@@ -88,14 +88,13 @@ module bs_regs_matrix_check (
   logic [NUM_COLS-1:0] seen_in_layer_q;
   logic [NUM_COLS-1:0] seen_at_all_q;
   logic [WEIGHT_W-1:0] column_weight_q[NUM_COLS];
-  logic [NUM_COLS-1:0] column_heavy_q;
   logic [ERROR_W-1:0] first_error_q;
   logic [EDGE_W-1:0] edges_q;
 
   logic scan_entry;
   logic column_in_range;
   logic [NUM_COLS-1:0] column_bit;
-  logic [NUM_COLS-1:0] column_full;
+  logic [NUM_COLS-1:0] column_heavy;
   logic [LAYER_EDGES_W-1:0] layer_edges;
   logic layer_size_bad;
   logic [ERROR_W-1:0] entry_error;
@@ -113,7 +112,7 @@ module bs_regs_matrix_check (
 
   always_comb begin
     for (int unsigned column = 0; column < NUM_COLS; column++) begin
-      column_full[column] = (32'(column_weight_q[column]) == MAX_COLUMN_WEIGHT);
+      column_heavy[column] = (32'(column_weight_q[column]) > MAX_COLUMN_WEIGHT);
     end
   end
 
@@ -139,7 +138,6 @@ module bs_regs_matrix_check (
       seen_in_layer_q <= '0;
       seen_at_all_q   <= '0;
       column_weight_q <= '{default: '0};
-      column_heavy_q  <= '0;
       first_error_q   <= ERROR_NONE;
       edges_q         <= '0;
     end else if (start) begin
@@ -150,7 +148,6 @@ module bs_regs_matrix_check (
       seen_in_layer_q <= '0;
       seen_at_all_q   <= '0;
       column_weight_q <= '{default: '0};
-      column_heavy_q  <= '0;
       first_error_q   <= ERROR_NONE;
       edges_q         <= '0;
     end else begin
@@ -158,9 +155,8 @@ module bs_regs_matrix_check (
       if (scan_entry) begin
         edges_q <= entry_index_q + 1'b1;
         seen_at_all_q <= seen_at_all_q | column_bit;
-        column_heavy_q <= column_heavy_q | (column_bit & column_full);
         for (int unsigned column = 0; column < NUM_COLS; column++) begin
-          if (column_bit[column] && !column_full[column]) begin
+          if (column_bit[column] && !column_heavy[column]) begin
             column_weight_q[column] <= column_weight_q[column] + 1'b1;
           end
         end
@@ -188,7 +184,7 @@ module bs_regs_matrix_check (
   end
 
   // RESULT
-  // Unused and heavy columns are judged the cycle after the scan, from the registered vectors. A
+  // Unused and heavy columns are judged the cycle after the scan, from the registered state. A
   // column in a fifth layer is refused, because the clipping bound of the APP arithmetic holds for
   // at most four check-node messages a column.
   assign checking = scanning_q || scan_done_q;
@@ -200,7 +196,7 @@ module bs_regs_matrix_check (
       error = first_error_q;
     end else if (seen_at_all_q != '1) begin
       error = ERROR_COLUMN_UNUSED;
-    end else if (column_heavy_q != '0) begin
+    end else if (column_heavy != '0) begin
       error = ERROR_COLUMN_WEIGHT;
     end else begin
       error = ERROR_NONE;
