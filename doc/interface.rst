@@ -143,7 +143,22 @@ The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave m
 APB registers
 -------------
 
-APB4 with 32-bit data. Registers are 32-bit and word aligned. Register accesses complete without wait states. Matrix window reads hold ``pready`` low for three cycles, and firmware must not rely on that number. ``pprot`` is ignored.
+APB4 with 32-bit data. Registers are 32-bit and word aligned. ``pprot`` is ignored.
+
+The block registers the request (``psel``, ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb``) at the end of the setup phase and decodes it in the next cycle, the first cycle of the access phase, so every access has at least one wait state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20
+
+   * - Access
+     - Wait states
+   * - register read or write, and any access that ends with ``pslverr``
+     - 1
+   * - matrix window read
+     - 4
+
+Firmware must not rely on the number for matrix window reads. A transfer that was started while ``rst_n`` was low is registered in the first cycle after reset, which then counts as its setup phase.
 
 A transfer ends with ``pslverr`` set, and then changes nothing, in these cases:
 
@@ -158,7 +173,7 @@ A read that ends with ``pslverr`` returns zero. Reads never have side effects, a
 
 The block is busy while the job queue holds a job or any slot holds a job. Registers marked locked can be written only while the block is not busy, which keeps the configuration of every job constant from submit to completion.
 
-A transfer is judged on the state of the block in its setup cycle, and a read returns the registers as they were in that cycle. An event in an earlier cycle is seen, and an event in the setup cycle itself is not. This holds for reads and writes alike, including every refusal above.
+A transfer is judged on the state of the block in its decode cycle, the cycle after the one in which the request was registered, and a read returns the registers as they were in that cycle. An event in an earlier cycle is seen, the setup phase included, and an event in the decode cycle itself is not. This holds for reads and writes alike, including every refusal above.
 
 .. list-table::
    :header-rows: 1
@@ -590,7 +605,7 @@ Requests that meet
      - ``pslverr``, nothing changes
    * - completion pushed in the last cycle of a ``CPL_POP``
      - both take effect, the entry popped is the oldest one before the push
-   * - job taken from the queue in the setup cycle of a ``JOB_SUBMIT``
+   * - job taken from the queue in the decode cycle of a ``JOB_SUBMIT``
      - the take happens, and the submit is judged on the level before the take, so a full queue refuses it
    * - matrix write or ``MATRIX_COMMIT`` while a job is queued or in a slot
      - ``pslverr``, write ignored

@@ -281,7 +281,7 @@ Two more checks run in every top-level test.
 - An order monitor watches the scheduler's links to the receiver, the decoder and the formatter inside the block. Ready slots must reach the decoder in the order they became ready (a tie of one cycle in any order), and the formatter must serve slots in the order they asked, lowest slot first within a cycle. The CRC check and the data packet are two requests. No request may be left unserved at the end of a test. The monitor follows the scheduler's defect lookups, so a slot after a failed 3-bit decode becomes ready when its live lookup answers MASK_BUILT, and a mask-start read becomes ready once its read has ended and its result has arrived. The end of each test prints how many dispatches and commands were served while another slot waited, and how many formatter requests came in the same cycle as another, because only those test the order. The monitor also checks the learner's place in the completion order: entries are pushed in the order the output packets ended, and the entry of a job whose learner writes its entry is pushed only after the write response. The scheduler's bound checker asserts the same order on the slot table in every build that contains the scheduler.
 - Statistics are compared exactly whenever the block is idle. In the job-flow tests they are also read after every finished job, and each must then lie between the model's count at the newest moment whose jobs in flight have all finished and the model's count now. ``STALL_CYCLES`` is predicted per frame from the hazard timing of the specification. A frame that starts with the decoder idle for 200 cycles runs alone and its prediction is exact. Other frames only give a lower bound.
 
-The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its setup cycle, in which the block judges it. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
+The meeting tests first sweep a register read across the event to place it in a cycle, then sweep the transfer under test and judge it against that cycle. Each asserts that at least one run met the event in its own cycle. Both sweeps name a transfer by its decode cycle, the cycle after its setup phase, in which the block judges it. Where the event is a handshake of the job or completion queue, the last read to show the old level must be judged in the handshake's own cycle. ``STAT_CLEAR`` and the W1C clear act at the end of their transfer, so those two are named by its last cycle.
 
 Register header
 ---------------
@@ -367,7 +367,7 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
    * - ``bs_apb_regs_cover.meet_push_at_pop``
      - a completion pushed in the cycle a ``CPL_POP`` takes effect
    * - ``bs_apb_regs_cover.meet_take_at_submit``
-     - a job taken from the queue in the setup cycle of a ``JOB_SUBMIT``
+     - a job taken from the queue in the decode cycle of a ``JOB_SUBMIT``
    * - ``bs_apb_regs_cover.meet_matrix_write_busy``
      - a matrix window write while busy
    * - ``bs_apb_regs_cover.meet_matrix_commit_busy``
@@ -376,6 +376,8 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - ``JOB_SUBMIT`` while the matrix is not valid
    * - ``bs_apb_regs_cover.meet_locked_busy``
      - a write to a locked register while busy
+   * - ``bs_apb_regs_cover.request_after_response``
+     - a setup phase in the cycle after the end of the previous transfer
    * - ``bs_sense_rx_cover.rx_truncated``
      - a read ends truncated
    * - ``bs_sense_rx_cover.rx_overrun``

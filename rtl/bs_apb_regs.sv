@@ -93,6 +93,7 @@ module bs_apb_regs (
   // APB STATE
   typedef enum logic [1:0] {
     APB_IDLE,
+    APB_DECODE,
     APB_MATRIX_READ,
     APB_RESPOND
   } apb_state_e;
@@ -101,6 +102,13 @@ module bs_apb_regs (
   logic [1:0] matrix_wait_q;
   logic [31:0] prdata_q;
   logic pslverr_q;
+
+  // REGISTERED REQUEST
+  logic setup;
+  logic [15:0] addr_q;
+  logic pwrite_q;
+  logic [31:0] wdata_q;
+  logic [3:0] wstrb_q;
 
   // REGISTERS
   logic [NUM_IRQS-1:1] irq_sticky_q;
@@ -142,7 +150,6 @@ module bs_apb_regs (
   // MATRIX PORT
   logic window_en_q;
   logic window_we_q;
-  logic [EDGE_W-1:0] window_addr_q;
   logic check_start;
   logic checking;
   logic check_read_en;
@@ -192,11 +199,7 @@ module bs_apb_regs (
   // REGISTERED WRITE
   logic [NUM_WRITES-1:0] write_select;
   logic [NUM_WRITES-1:0] write_q;  // one-hot, in the cycle after the decode
-  logic [31:0] wdata_q;
-  logic [3:0] wstrb_q;
   logic [31:0] write_mask;
-  logic [1:0] llr_page_q;
-  logic [1:0] llr_mode_q;
 
   function automatic logic [31:0] merge(logic [31:0] current, logic [31:0] written,
                                         logic [31:0] mask);
@@ -207,23 +210,39 @@ module bs_apb_regs (
     return {{8{strobe[3]}}, {8{strobe[2]}}, {8{strobe[1]}}, {8{strobe[0]}}};
   endfunction
 
-  // ACCESS DECODE
-  // Every access is judged in the first cycle that PSEL is seen in the idle state, which is the
-  // setup phase, or the access phase of a transfer that was started while in reset. Its response
-  // and any write are registered there, and the write takes effect at the end of the transfer.
-  assign decode = psel && (apb_state_q == APB_IDLE);
-  assign busy = !job_empty || job.slots_busy;
-  assign full_strobe = (pstrb == 4'b1111);
-  assign strobe_mask = byte_mask(pstrb);
+  // REQUEST
+  // The request is registered in the first cycle that PSEL is seen in the idle state, which is the
+  // setup phase, or the access phase of a transfer that was started while in reset. The APB inputs
+  // then reach nothing but these flops and the state, because the bridge leaves them little of the
+  // period.
+  assign setup = psel && (apb_state_q == APB_IDLE);
 
-  assign llr_page = paddr[5:4];
-  assign llr_mode = paddr[3:2];
-  assign stat_index = paddr[5:2];
-  assign matrix_index = paddr[11:2];
-  assign is_llr_table = (paddr[15:6] == PAGE_LLR_TABLE) && (paddr[1:0] == 2'b00) &&
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      addr_q   <= paddr;
+      pwrite_q <= pwrite;
+      wdata_q  <= pwdata;
+      wstrb_q  <= pstrb;
+    end
+  end
+
+  // ACCESS DECODE
+  // Every access is judged in the cycle after its request is registered, on the state of the
+  // block in that cycle. Its response and any write are registered there, and the write takes
+  // effect at the end of the transfer. The request is held until the transfer has ended.
+  assign decode = (apb_state_q == APB_DECODE);
+  assign busy = !job_empty || job.slots_busy;
+  assign full_strobe = (wstrb_q == 4'b1111);
+  assign strobe_mask = byte_mask(wstrb_q);
+
+  assign llr_page = addr_q[5:4];
+  assign llr_mode = addr_q[3:2];
+  assign stat_index = addr_q[5:2];
+  assign matrix_index = addr_q[11:2];
+  assign is_llr_table = (addr_q[15:6] == PAGE_LLR_TABLE) && (addr_q[1:0] == 2'b00) &&
       (32'(llr_mode) < NUM_READ_MODES);
-  assign is_stat = (paddr[15:6] == PAGE_STAT) && (paddr[1:0] == 2'b00);
-  assign is_matrix = (paddr[15:12] == PAGE_MATRIX) && (paddr[1:0] == 2'b00) &&
+  assign is_stat = (addr_q[15:6] == PAGE_STAT) && (addr_q[1:0] == 2'b00);
+  assign is_matrix = (addr_q[15:12] == PAGE_MATRIX) && (addr_q[1:0] == 2'b00) &&
       (32'(matrix_index) < MAX_EDGES);
 
   always_comb begin
@@ -235,7 +254,7 @@ module bs_apb_regs (
     end else if (is_stat) begin
       read_only = 1'b1;
     end else if (!is_matrix) begin
-      case (paddr)
+      case (addr_q)
         ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_CPL_HEAD, ADDR_MATRIX_STATUS: read_only = 1'b1;
         ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_JOB_KEY, ADDR_JOB_SUBMIT, ADDR_CPL_POP,
         ADDR_MATRIX_COMMIT, ADDR_STAT_CLEAR: ;
@@ -272,27 +291,27 @@ module bs_apb_regs (
   // The zero checks look at the value the write would leave in the register.
   always_comb begin
     for (int unsigned step = 0; step < 4; step++) begin
-      iter_limit_write[step] = pstrb[step] ? pwdata[8*step+:ITER_W] : iter_limit_q[step];
+      iter_limit_write[step] = wstrb_q[step] ? wdata_q[8*step+:ITER_W] : iter_limit_q[step];
     end
   end
 
-  assign sense_timeout_write = TIMEOUT_W'(merge(sense_timeout_image, pwdata, strobe_mask));
+  assign sense_timeout_write = TIMEOUT_W'(merge(sense_timeout_image, wdata_q, strobe_mask));
   assign iter_limits_zero = (iter_limit_write[STEP_HARD] == '0) ||
       (iter_limit_write[STEP_SOFT2] == '0) || (iter_limit_write[STEP_SOFT3] == '0) ||
       (iter_limit_write[STEP_MASK] == '0);
   assign sense_timeout_zero = (sense_timeout_write == '0);
 
   assign submit_refused = job_full || !matrix_valid_q ||
-      (pwdata[13:12] > pwdata[15:14]);
+      (wdata_q[13:12] > wdata_q[15:14]);
 
   always_comb begin
     refused = !mapped;
-    if (pwrite) begin
+    if (pwrite_q) begin
       refused = refused || read_only || (locked && busy);
       if (is_matrix) begin
         refused = refused || !full_strobe;
       end else begin
-        case (paddr)
+        case (addr_q)
           ADDR_ITER_LIMITS: refused = refused || iter_limits_zero;
           ADDR_SENSE_TIMEOUT: refused = refused || sense_timeout_zero;
           ADDR_JOB_SUBMIT: refused = refused || !full_strobe || submit_refused;
@@ -303,19 +322,19 @@ module bs_apb_regs (
         endcase
       end
     end
-    if (is_matrix || (pwrite && (paddr == ADDR_MATRIX_COMMIT))) begin
+    if (is_matrix || (pwrite_q && (addr_q == ADDR_MATRIX_COMMIT))) begin
       refused = refused || busy || checking;
     end
   end
 
-  assign write_ok = decode && pwrite && !refused;
+  assign write_ok = decode && pwrite_q && !refused;
   assign window_write = write_ok && is_matrix;
-  assign window_read = decode && !pwrite && !refused && is_matrix;
+  assign window_read = decode && !pwrite_q && !refused && is_matrix;
 
   always_comb begin
     write_select = '0;
     write_select[WRITE_LLR_TABLE] = is_llr_table;
-    case (paddr)
+    case (addr_q)
       ADDR_IRQ_STATUS: write_select[WRITE_IRQ_STATUS] = 1'b1;
       ADDR_IRQ_ENABLE: write_select[WRITE_IRQ_ENABLE] = 1'b1;
       ADDR_DEC_CFG: write_select[WRITE_DEC_CFG] = 1'b1;
@@ -346,16 +365,6 @@ module bs_apb_regs (
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (decode) begin
-      wdata_q       <= pwdata;
-      wstrb_q       <= pstrb;
-      llr_page_q    <= llr_page;
-      llr_mode_q    <= llr_mode;
-      window_addr_q <= EDGE_W'(matrix_index);
-    end
-  end
-
   assign write_mask = byte_mask(wstrb_q);
 
   // READ DATA
@@ -366,7 +375,7 @@ module bs_apb_regs (
     end else if (is_stat) begin
       read_value = stat_q[stat_index];
     end else begin
-      case (paddr)
+      case (addr_q)
         ADDR_ID: read_value = ID_VALUE;
         ADDR_VERSION: read_value = VERSION_VALUE;
         ADDR_STATUS: begin
@@ -401,8 +410,9 @@ module bs_apb_regs (
   end
 
   // APB RESPONSE
-  // A matrix window read waits MATRIX_RD_LAT cycles behind the registered RAM request, then one
-  // more to register the data, so it takes three wait states.
+  // A register access takes one wait state, the decode cycle. A matrix window read then waits
+  // MATRIX_RD_LAT cycles behind the registered RAM request and one more to register the data, so
+  // it takes four.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       apb_state_q   <= APB_IDLE;
@@ -412,15 +422,18 @@ module bs_apb_regs (
     end else begin
       case (apb_state_q)
         APB_IDLE: begin
-          if (decode) begin
-            pslverr_q <= refused;
-            prdata_q  <= (refused || pwrite) ? '0 : read_value;
-            if (window_read) begin
-              apb_state_q   <= APB_MATRIX_READ;
-              matrix_wait_q <= '0;
-            end else begin
-              apb_state_q <= APB_RESPOND;
-            end
+          if (setup) begin
+            apb_state_q <= APB_DECODE;
+          end
+        end
+        APB_DECODE: begin
+          pslverr_q <= refused;
+          prdata_q  <= (refused || pwrite_q) ? '0 : read_value;
+          if (window_read) begin
+            apb_state_q   <= APB_MATRIX_READ;
+            matrix_wait_q <= '0;
+          end else begin
+            apb_state_q <= APB_RESPOND;
           end
         end
         APB_MATRIX_READ: begin
@@ -505,8 +518,8 @@ module bs_apb_regs (
       .clk       (clk),
       .rst_n     (rst_n),
       .write     (write_q[WRITE_LLR_TABLE]),
-      .write_page(llr_page_q),
-      .write_mode(llr_mode_q),
+      .write_page(llr_page),
+      .write_mode(llr_mode),
       .write_data(wdata_q),
       .write_mask(write_mask),
       .read_page (llr_page),
@@ -564,8 +577,8 @@ module bs_apb_regs (
 
   // MATRIX WINDOW
   // The RAM request is registered, so the window shares the port with the check without a
-  // combinational path from the APB inputs. It leaves in the decode cycle, ahead of the other
-  // writes, to keep a window read at three wait states.
+  // combinational path from the decode. It leaves in the decode cycle, ahead of the other writes,
+  // to keep a window read at four wait states.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       window_en_q <= 1'b0;
@@ -596,7 +609,7 @@ module bs_apb_regs (
   // unknown until the first reset edge.
   assign matrix.en    = rst_n && (window_en_q || check_read_en);
   assign matrix.we    = window_en_q && window_we_q;
-  assign matrix.addr  = window_en_q ? window_addr_q : check_read_addr;
+  assign matrix.addr  = window_en_q ? EDGE_W'(matrix_index) : check_read_addr;
   assign matrix.wdata = matrix_entry_t'(wdata_q[MATRIX_ENTRY_W-1:0]);
 
   // MATRIX STATUS

@@ -2,6 +2,8 @@
 module bs_apb_regs_cover (
     input logic        clk,
     input logic        rst_n,
+    input logic        setup,
+    input logic        pready,
     input logic        decode,
     input logic        pwrite,
     input logic [15:0] paddr,
@@ -23,6 +25,10 @@ module bs_apb_regs_cover (
   logic write;
 
   assign write = decode && pwrite;
+
+  // REQUEST TIMING
+  request_after_response :
+  cover property (@(posedge clk) disable iff (!rst_n) pready ##1 setup);
 
   // MEETINGS OF THE REGISTER MAP
   meet_submit_full :
@@ -50,9 +56,11 @@ endmodule
 bind bs_apb_regs bs_apb_regs_cover u_apb_regs_cover (
     .clk         (clk),
     .rst_n       (rst_n),
+    .setup       (setup),
+    .pready      (pready),
     .decode      (decode),
-    .pwrite      (pwrite),
-    .paddr       (paddr),
+    .pwrite      (pwrite_q),
+    .paddr       (addr_q),
     .is_matrix   (is_matrix),
     .locked      (locked),
     .busy        (busy),

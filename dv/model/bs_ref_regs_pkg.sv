@@ -58,6 +58,12 @@ package bs_ref_regs_pkg;
   localparam int unsigned CHECK_CYCLES_MAX = 700;
   localparam int unsigned CHECK_CYCLES_SLACK = 4;  // APB sampling around the limit
 
+  // APB TIMING
+  // A transfer is judged in the cycle after its setup phase. A register access completes in the
+  // next cycle, and an accepted matrix window read waits for the RAM as well.
+  localparam int unsigned REGISTER_WAIT_STATES = 1;
+  localparam int unsigned WINDOW_READ_WAIT_STATES = 4;
+
   typedef enum int {
     KIND_UNMAPPED,
     KIND_RO,
@@ -125,7 +131,9 @@ package bs_ref_regs_pkg;
     logic [7:0] matrix_codes;
     longint unsigned check_start;
 
-    // Cycle at which the transfer being judged completed, set by the testbench.
+    // Cycle at which the transfer being judged completed, set by the testbench. Every transfer is
+    // judged a fixed number of cycles before it completes and takes effect at the end of its last
+    // cycle, so the model times the matrix check from that cycle.
     longint unsigned now;
 
     // SENSE FLUSH
@@ -233,6 +241,12 @@ package bs_ref_regs_pkg;
         REG_JOB_SUBMIT, REG_CPL_POP, REG_MATRIX_COMMIT, REG_STAT_CLEAR: return KIND_COMMAND;
         default: return KIND_UNMAPPED;
       endcase
+    endfunction
+
+    // WAIT STATES
+    function int unsigned wait_states(bit write, logic [15:0] addr, logic error);
+      if (!write && error === 1'b0 && kind(addr) == KIND_MATRIX) return WINDOW_READ_WAIT_STATES;
+      return REGISTER_WAIT_STATES;
     endfunction
 
     function bit busy_known();

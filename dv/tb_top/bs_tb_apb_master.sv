@@ -22,6 +22,7 @@ module bs_tb_apb_master #(
   int unsigned transfers = 0;
   longint unsigned cycle;
   longint unsigned last_end_cycle = 0;  // cycle at which the last transfer completed
+  int unsigned last_wait_states = 0;  // access cycles before pready, reset cycles excluded
   bit last_saw_reset = 1'b0;  // the last transfer saw rst_n low at one of its edges
 
   bit busy = 1'b0;
@@ -157,6 +158,7 @@ module bs_tb_apb_master #(
       rdata = prdata;
       err = pslverr;
     end
+    last_wait_states = waited;
     transfers++;
     last_end_cycle = cycle;
 

@@ -1,11 +1,11 @@
 // PROBES
-// Cycles of the job take and completion push inside the block, and of the setup phase and the
+// Cycles of the job take and completion push inside the block, and of the judging cycle and the
 // end of every APB transfer. The meeting tests sweep a transfer across an event and use them to
 // show that the exact coincidence happened.
 longint meet_takes[$];
 longint meet_pushes[$];
 longint meet_read_ends[$];
-longint meet_apb_setup[logic [15:0]];
+longint meet_apb_judged[logic [15:0]];
 longint meet_apb_end[logic [15:0]];
 logic   meet_apb_error[logic [15:0]];
 
@@ -16,7 +16,8 @@ always @(posedge clk) begin
     if (dut.job_link.cpl_valid === 1'b1 && dut.job_link.cpl_ready === 1'b1)
       meet_pushes.push_back(cycle);
     if (dut.rx_link.done_valid === 1'b1) meet_read_ends.push_back(cycle);
-    if (psel === 1'b1 && penable === 1'b0) meet_apb_setup[paddr] = cycle;
+    // the interface note places the judging cycle right after the setup phase
+    if (psel === 1'b1 && penable === 1'b0) meet_apb_judged[paddr] = cycle + 1;
     if (psel === 1'b1 && penable === 1'b1 && pready === 1'b1) begin
       meet_apb_end[paddr]   = cycle;
       meet_apb_error[paddr] = pslverr;
@@ -28,7 +29,7 @@ function automatic void meet_clear_probes();
   meet_takes.delete();
   meet_pushes.delete();
   meet_read_ends.delete();
-  meet_apb_setup.delete();
+  meet_apb_judged.delete();
   meet_apb_end.delete();
   meet_apb_error.delete();
 endfunction
@@ -421,12 +422,12 @@ task automatic test_flow_stats_saturate();
 endtask
 
 // MEETING CYCLE
-// An event takes effect at the end of its cycle E. A transfer is judged on the state in its setup
-// cycle, so the last read to show the old state has its setup phase in cycle E. A first sweep of
-// reads finds E relative to the probe inside the block, and a second sweep of the transfer under
-// test is judged against it, so that every expectation rests on what the registers show. Both
-// sweeps name a transfer by its setup cycle. STAT_CLEAR and the W1C clear act at the end of their
-// transfer and are named by its last cycle instead.
+// An event takes effect at the end of its cycle E. A transfer is judged on the state in the cycle
+// after its setup phase, so the last read to show the old state is judged in cycle E. A first
+// sweep of reads finds E relative to the probe inside the block, and a second sweep of the
+// transfer under test is judged against it, so that every expectation rests on what the registers
+// show. Both sweeps name a transfer by its judging cycle. STAT_CLEAR and the W1C clear act at the
+// end of their transfer and are named by its last cycle instead.
 typedef struct {
   bit     seen_old;
   bit     seen_new;
@@ -445,11 +446,20 @@ function automatic void meet_note_read(ref meet_calibration_t calibration, input
   end
 endfunction
 
-function automatic longint meet_event_offset(meet_calibration_t calibration, string what);
+// An event probed at the queue handshake itself changes the level at the end of the probed cycle,
+// so a read judged in that cycle is the last to show the old level and the offset must be zero.
+function automatic longint meet_event_offset(meet_calibration_t calibration, string what,
+                                             bit at_probe = 1'b0);
   if (!calibration.seen_old || !calibration.seen_new) begin
     tb_error({what, ": the reads did not see the state change"});
     return 0;
   end
+  if (at_probe && calibration.last_old != 0)
+    tb_error($sformatf(
+             "%s: the last read to show the old level was judged at probe %0d, not in its cycle",
+             what,
+             calibration.last_old
+             ));
   if (calibration.first_new != calibration.last_old + 1)
     tb_error($sformatf(
              "%s: reads show the old state up to %0d and the new from %0d",
@@ -499,8 +509,8 @@ task automatic meet_take_trial(input int unsigned queued, input int unsigned off
   join
   meet_wait_event(meet_takes, 500, take);
   if (take < 0) tb_error("no job was taken after the flush ended");
-  if (read_level) relative = meet_apb_setup[ADDR_STATUS] - take;
-  else relative = meet_apb_setup[ADDR_JOB_SUBMIT] - take;
+  if (read_level) relative = meet_apb_judged[ADDR_STATUS] - take;
+  else relative = meet_apb_judged[ADDR_JOB_SUBMIT] - take;
 endtask
 
 task automatic regs_test_meet_take_submit();
@@ -517,7 +527,7 @@ task automatic regs_test_meet_take_submit();
       meet_take_trial(queued, offset, 1'b1, relative, result);
       meet_note_read(calibration, relative, result);
     end
-    at = meet_event_offset(calibration, $sformatf("take with %0d queued", queued));
+    at = meet_event_offset(calibration, $sformatf("take with %0d queued", queued), 1'b1);
     for (int offset = 3; offset < 12; offset++) begin
       bit expect_error;
       meet_take_trial(queued, offset, 1'b0, relative, result);
@@ -542,7 +552,7 @@ task automatic regs_test_meet_take_submit();
 endtask
 
 // Holds a status-only job's beat, then releases it while a transfer is swept across its push.
-// Returns the transfer's setup cycle and last cycle relative to the push probe.
+// Returns the transfer's judging cycle and last cycle relative to the push probe.
 task automatic meet_push_trial(input int unsigned offset, input logic [15:0] addr, input bit write,
                                input logic [31:0] data, output longint relative,
                                output longint ended, output logic [31:0] value, output logic err);
@@ -563,7 +573,7 @@ task automatic meet_push_trial(input int unsigned offset, input logic [15:0] add
   join
   meet_wait_event(meet_pushes, 200, push);
   if (push < 0) tb_error("no completion was pushed");
-  relative = meet_apb_setup[addr] - push;
+  relative = meet_apb_judged[addr] - push;
   ended = meet_apb_end[addr] - push;
 endtask
 
@@ -617,7 +627,8 @@ task automatic regs_test_meet_push_pop();
                    ));
         if (model.cpl_expected.size() != 0) reg_read_ok(ADDR_CPL_HEAD, head);
       end
-      if (pass == 0) at = meet_event_offset(calibration, $sformatf("push with %0d queued", queued));
+      if (pass == 0)
+        at = meet_event_offset(calibration, $sformatf("push with %0d queued", queued), 1'b1);
     end
     meet_expect_coincidence($sformatf("push meets CPL_POP with %0d queued", queued), hits);
   end
@@ -686,7 +697,7 @@ task automatic meet_irq_trial(input int unsigned offset, input bit read_status,
   apb_lock = 1'b0;
   meet_wait_event(meet_read_ends, 200, read_end);
   if (read_end < 0) tb_error("the truncated read never ended");
-  relative = meet_apb_setup[ADDR_IRQ_STATUS] - read_end;
+  relative = meet_apb_judged[ADDR_IRQ_STATUS] - read_end;
   ended = meet_apb_end[ADDR_IRQ_STATUS] - read_end;
   if (!read_status) reg_read_ok(ADDR_IRQ_STATUS, value);
   $display("meet: IRQ_STATUS %s at read end %0d gives SENSE_ERROR %0d",

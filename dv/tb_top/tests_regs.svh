@@ -38,6 +38,7 @@ task automatic regs_write(input logic [15:0] addr, input logic [31:0] data,
   if (!regs_model.check_write(addr, data, strb, error)) begin
     tb_error({"regs: ", regs_model.last_message});
   end
+  regs_check_wait_states(1'b1, addr, error);
   if (expect_error >= 0 && error !== 1'(expect_error)) begin
     message = $sformatf("regs: write 0x%04h/%04b pslverr %0b", addr, strb, error);
     tb_error({message, ", the test expects otherwise"});
@@ -51,11 +52,25 @@ task automatic regs_read(input logic [15:0] addr, output logic [31:0] data,
   apb.read(addr, data, error);
   regs_model.now = apb.last_end_cycle;
   if (!regs_model.check_read(addr, data, error)) tb_error({"regs: ", regs_model.last_message});
+  regs_check_wait_states(1'b0, addr, error);
   if (expect_error >= 0 && error !== 1'(expect_error)) begin
     message = $sformatf("regs: read 0x%04h pslverr %0b", addr, error);
     tb_error({message, ", the test expects otherwise"});
   end
 endtask
+
+// The wait states are compared only for a transfer that saw no reset.
+function automatic void regs_check_wait_states(bit write, logic [15:0] addr, logic error);
+  int unsigned expected = regs_model.wait_states(write, addr, error);
+  if (!apb.last_saw_reset && apb.last_wait_states != expected)
+    tb_error($sformatf(
+             "regs: %0s 0x%04h took %0d wait states, expected %0d",
+             write ? "write" : "read",
+             addr,
+             apb.last_wait_states,
+             expected
+             ));
+endfunction
 
 task automatic regs_touch(input logic [15:0] addr);
   logic [31:0] data;

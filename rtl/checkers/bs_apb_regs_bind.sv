@@ -8,6 +8,8 @@ bind bs_apb_regs bs_apb_regs_checker u_apb_regs_checker (
     .pready       (pready),
     .prdata       (prdata),
     .pslverr      (pslverr),
+    .decode       (decode),
+    .window_read  (window_read),
     .job_valid    (job.job_valid),
     .job_ready    (job.job_ready),
     .job          (job.job),

@@ -11,6 +11,9 @@ module bs_apb_regs_checker
     input logic [31:0] prdata,
     input logic        pslverr,
 
+    input logic decode,
+    input logic window_read,
+
     input logic job_valid,
     input logic job_ready,
     input job_t job,
@@ -29,7 +32,7 @@ module bs_apb_regs_checker
     input logic write_one_hot
 );
 
-  localparam int unsigned MAX_WAIT_STATES = 3;
+  localparam int unsigned MAX_WAIT_STATES = MATRIX_RD_LAT + 2;
   localparam int unsigned MAX_CHECK_CYCLES = 700;
 
   // A testbench may move the reset on the clock edge, so checks also wait for the first edge on
@@ -60,6 +63,19 @@ module bs_apb_regs_checker
   wait_states_bounded :
   assert property (psel && penable |-> ##[0:MAX_WAIT_STATES] pready)
   else $error("APB access waited more than %0d cycles", MAX_WAIT_STATES);
+
+  // REQUEST TIMING
+  no_ready_after_setup :
+  assert property (psel && !penable |=> !pready)
+  else $error("PREADY in the cycle after the setup phase");
+
+  register_one_wait_state :
+  assert property (decode && !window_read |=> pready)
+  else $error("register access not completed in the cycle after its decode");
+
+  window_read_latency :
+  assert property (window_read |=> !pready [* MATRIX_RD_LAT + 1] ##1 pready)
+  else $error("matrix window read not completed %0d cycles after its decode", MATRIX_RD_LAT + 2);
 
   // REGISTERED WRITES
   write_one_target :
