@@ -59,16 +59,23 @@ module bs_crc32_128 (
   localparam data_matrix_t DATA_MATRIX = data_matrix();
 
   // DATA TERM
-  // The data part does not depend on the register, so it is formed a cycle ahead and only a
-  // 32-input XOR stays in the loop.
-  logic [CRC_W-1:0] data_term;
-  logic [CRC_W-1:0] data_term_q;
-  logic             term_valid_q;
-  logic             term_last_q;
+  // The data part does not depend on the register, so it is formed a cycle ahead. It is kept as
+  // partial terms of 32 data bits each, which the loop adds to the register part, because one
+  // 128-input XOR behind the formatter's head multiplexer leaves too little of the period.
+  localparam int unsigned TERM_PARTS = 4;
+  localparam int unsigned TERM_PART_W = DATA_W / TERM_PARTS;
+
+  logic [TERM_PARTS-1:0][CRC_W-1:0] data_term;
+  logic [TERM_PARTS-1:0][CRC_W-1:0] data_term_q;
+  logic                             term_valid_q;
+  logic                             term_last_q;
 
   always_comb begin
-    for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
-      data_term[result_bit] = ^(DATA_MATRIX[result_bit] & in_data);
+    for (int part = 0; part < TERM_PARTS; part++) begin
+      for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
+        data_term[part][result_bit] = ^(DATA_MATRIX[result_bit][TERM_PART_W*part+:TERM_PART_W] &
+                                        in_data[TERM_PART_W*part+:TERM_PART_W]);
+      end
     end
   end
 
@@ -90,10 +97,18 @@ module bs_crc32_128 (
 
   // REGISTER
   logic [CRC_W-1:0] state_term;
+  logic [CRC_W-1:0] data_sum;
 
   always_comb begin
     for (int result_bit = 0; result_bit < CRC_W; result_bit++) begin
       state_term[result_bit] = ^(STATE_MATRIX[result_bit] & crc);
+    end
+  end
+
+  always_comb begin
+    data_sum = '0;
+    for (int part = 0; part < TERM_PARTS; part++) begin
+      data_sum ^= data_term_q[part];
     end
   end
 
@@ -106,7 +121,7 @@ module bs_crc32_128 (
       if (clear) begin
         crc <= INITIAL;
       end else if (term_valid_q) begin
-        crc <= state_term ^ data_term_q;
+        crc <= state_term ^ data_sum;
       end
     end
   end

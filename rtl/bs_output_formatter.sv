@@ -25,6 +25,7 @@ module bs_output_formatter
   localparam bit SPLIT = Z > BEAT_W;  // a column leaves as two beats
   localparam int unsigned FIFO_PTR_W = $clog2(FIFO_DEPTH);
   localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned FIFO_BEATS = SPLIT ? 2 * FIFO_DEPTH : FIFO_DEPTH;
   localparam int unsigned BEAT_COUNT_W = $clog2(DATA_BEATS + 2);
   localparam logic [BEAT_COUNT_W-1:0] STATUS_BEAT = BEAT_COUNT_W'(DATA_BEATS);
   localparam logic [BEAT_COUNT_W-1:0] LAST_DATA_BEAT = BEAT_COUNT_W'(DATA_BEATS - 1);
@@ -151,7 +152,7 @@ module bs_output_formatter
   logic [      PART_W-1:0]      write_part_q;
   logic                         entry_done;
   logic [  FIFO_PTR_W-1:0]      write_pointer_q;
-  logic [  FIFO_PTR_W-1:0]      read_pointer_q;
+  logic [  FIFO_BEATS-1:0]      head_select_q;  // one-hot beat at the head
   logic [FIFO_COUNT_W-1:0]      filled_q;
   logic                         half_q;
   logic                         head_valid;
@@ -164,22 +165,20 @@ module bs_output_formatter
 
   assign head_valid = filled_q != '0;
 
+  // The head beat is chosen by a one-hot register and not by the pointer and half, because the
+  // CRC's data term behind this multiplexer is one of the longest paths of the block.
   if (SPLIT) begin : g_head_half
     always_comb begin
       head_beat = '0;
-      for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-        if (read_pointer_q == FIFO_PTR_W'(entry)) begin
-          head_beat = fifo_q[entry][BEAT_W*half_q+:BEAT_W];
-        end
+      for (int beat = 0; beat < FIFO_BEATS; beat++) begin
+        head_beat |= fifo_q[beat/2][BEAT_W*(beat%2)+:BEAT_W] & {BEAT_W{head_select_q[beat]}};
       end
     end
   end else begin : g_head_whole
     always_comb begin
       head_beat = '0;
-      for (int entry = 0; entry < FIFO_DEPTH; entry++) begin
-        if (read_pointer_q == FIFO_PTR_W'(entry)) begin
-          head_beat = fifo_q[entry];
-        end
+      for (int beat = 0; beat < FIFO_BEATS; beat++) begin
+        head_beat |= fifo_q[beat] & {BEAT_W{head_select_q[beat]}};
       end
     end
   end
@@ -190,15 +189,15 @@ module bs_output_formatter
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       write_pointer_q <= '0;
-      read_pointer_q  <= '0;
+      head_select_q   <= FIFO_BEATS'(1);
       filled_q        <= '0;
       half_q          <= 1'b0;
     end else begin
       if (entry_done) begin
         write_pointer_q <= next_pointer(write_pointer_q);
       end
-      if (pop) begin
-        read_pointer_q <= next_pointer(read_pointer_q);
+      if (consume) begin
+        head_select_q <= {head_select_q[FIFO_BEATS-2:0], head_select_q[FIFO_BEATS-1]};
       end
       if (consume && SPLIT) begin
         half_q <= !half_q;
