@@ -6,7 +6,7 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz in its own estimate of layout, by 54 ps (total -72 ps) on the APB read from ``psel`` to the read-data register, whose input delay takes 40 % of the period. The worst path moves between runs by tens of picoseconds: two fixes made here (the learner's capture select decoded before its register, and the held line's way registered in the cache's tag stage) removed the earlier worst paths at -32 and -4 ps, the same RTL with the first form of the second fix gave -0.08 ps, and the RTL before these changes gave +27 ps. The next step is to register the APB request before the read multiplexer, which costs one wait state on every register access and changes the interface note.
+- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz by 18 ps (total -71 ps, 319,571 cells) on four paths in the defect cache, from the fill's done line through the tag stage's answer start to the held line's way (``hold_way_q``). They are 28 cells deep and cross two nets of about 90 loads that synthesis leaves unbuffered. Every other path has more than 58 ps, every path outside the defect cache more than 100 ps, and synthesis's own estimate of the layout meets the clock with 34 ps to spare, on another path of the cache. The APB read no longer limits, because the request is registered in the setup phase (interface note, section APB registers). The worst path moves with any change of the text, by up to a few hundred picoseconds on these paths: the same RTL built with two other seeds of synthesis put them at -19 ps and -280 ps, and the second also put the learner's capture select into its lists at -48 ps. The fix belongs in the defect cache.
 - Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
 - The formal proofs of the learner's lists (no position twice, at most 64 slots) and of its overflow selection did not decide in several forms of their harnesses (k-induction, pdr and bounded runs of 10 to 20 minutes each), so ``learn_lists`` and ``learn_select`` are not in ``make formal``. These properties rest on the learner checker's assertions in simulation, and the lists harness assumes the scan's probe and find order, which no proof gives. Not proved either is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 
@@ -42,7 +42,7 @@ Design weaknesses
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
-- Synthesis leaves the whole block no margin in its own estimate of layout, so the full-size block will miss 480 MHz after layout until the paths above are fixed.
+- Synthesis leaves the whole block 34 ps in its own estimate of the layout, on a path of the defect cache, so the full-size block may miss 480 MHz after layout until the cache's paths above are fixed.
 - Hold repair of the whole block at Z = 16 needs about 70,000 buffers. The 50 ps clock uncertainty counts at hold, so registers that keep their value through a multiplexer on their own output fail by a few picoseconds (54,651 such paths, 41,562 of them in the slot buffer, whose RAMs are flops at Z = 16). The ports' virtual clock takes one latency for both corners, so about 640 port paths fail hold by up to 210 ps before repair. No timing mode per corner is used.
 - The port delays are given against the virtual clock ``clk_ports``, which the layout aligns with the clock tree. The slot buffer alone then needs about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.
