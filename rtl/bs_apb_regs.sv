@@ -229,7 +229,8 @@ module bs_apb_regs (
   // ACCESS DECODE
   // Every access is judged in the cycle after its request is registered, on the state of the
   // block in that cycle. Its response and any write are registered there, and the write takes
-  // effect at the end of the transfer. The request is held until the transfer has ended.
+  // effect at the end of the transfer. The request is held until the transfer has ended, so the
+  // write registers, the LLR tables and the matrix port take their address and data from it.
   assign decode = (apb_state_q == APB_DECODE);
   assign busy = !job_empty || job.slots_busy;
   assign full_strobe = (wstrb_q == 4'b1111);
