@@ -3,6 +3,9 @@ module bs_learn_lists
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
+    parameter int unsigned SLOTS      = ENTRY_SLOTS,          // reduced only for formal
+    parameter int unsigned COUNT_W    = $clog2(SLOTS + 1),
+    parameter int unsigned INDEX_W    = $clog2(SLOTS),
     parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
 ) (
     input  logic                                         clk,
@@ -12,27 +15,27 @@ module bs_learn_lists
     input  logic [ENTRY_BEATS-2:0]                       capture_select,  // bit 0 for slot beat 1
     input  logic [AXI_DATA_W-1:0]                        capture_data,
     input  logic                                         init,           // pulse before the scan
-    input  logic [SLOT_COUNT_W-1:0]                      init_count,
+    input  logic [COUNT_W-1:0]                      init_count,
     input  logic [COL_W-1:0]                             first_column,
     input  logic                                         probe_valid,
-    input  logic [ENTRY_SLOT_W-1:0]                      probe_index,
+    input  logic [INDEX_W-1:0]                      probe_index,
     input  logic                                         probe_h,
     input  logic                                         probe_evidence,
     input  logic                                         found_valid,
     input  logic [POSITION_W-1:0]                        found_position,
     input  logic                                         found_h,
     input  logic                                         found_wrapped,
-    output logic [ENTRY_SLOTS-1:0][POSITION_W-1:0]       old_position,
+    output logic [SLOTS-1:0][POSITION_W-1:0]       old_position,
     output logic                                         new_full,
-    output logic [SLOT_COUNT_W-1:0]                      new_count,
-    output logic [SLOT_COUNT_W-1:0]                      alive_count,
-    output logic [2*ENTRY_SLOTS-1:0]                     candidate_valid,
-    output logic [2*ENTRY_SLOTS-1:0][SORT_KEY_W-1:0]     candidate_key,
-    input  logic [2*ENTRY_SLOTS-1:0]                     keep,
+    output logic [COUNT_W-1:0]                      new_count,
+    output logic [COUNT_W-1:0]                      alive_count,
+    output logic [2*SLOTS-1:0]                     candidate_valid,
+    output logic [2*SLOTS-1:0][SORT_KEY_W-1:0]     candidate_key,
+    input  logic [2*SLOTS-1:0]                     keep,
     input  logic                                         merge_start,
     output logic                                         merge_busy,
-    output defect_slot_t [ENTRY_SLOTS-1:0]               merged_slot,
-    output logic [SLOT_COUNT_W-1:0]                      merged_count
+    output defect_slot_t [SLOTS-1:0]               merged_slot,
+    output logic [COUNT_W-1:0]                      merged_count
 );
 
   localparam int unsigned LANE_W = $clog2(Z);
@@ -57,19 +60,19 @@ module bs_learn_lists
   endfunction
 
   // OLD LIST
-  defect_slot_t [ENTRY_SLOTS-1:0] old_slot_q;
-  logic         [ENTRY_SLOTS-1:0] alive_q;
-  logic         [ENTRY_SLOTS-1:0] promoted_q;
-  logic         [ENTRY_SLOTS-1:0] old_wrapped_q;
-  logic        [SLOT_COUNT_W-1:0] alive_count_q;
+  defect_slot_t [SLOTS-1:0] old_slot_q;
+  logic         [SLOTS-1:0] alive_q;
+  logic         [SLOTS-1:0] promoted_q;
+  logic         [SLOTS-1:0] old_wrapped_q;
+  logic        [COUNT_W-1:0] alive_count_q;
   logic        [POSITION_W-1:0]   probed_position;
   logic                           probed_stuck;
   logic       [HIT_COUNT_W-1:0]   probed_count;
   logic             [AGE_W-1:0]   probed_age;
   defect_slot_t                   updated;
   logic                           aged_out;
-  logic         [ENTRY_SLOTS-1:0] old_keep_q;
-  logic        [SLOT_COUNT_W-1:0] old_left_q;
+  logic         [SLOTS-1:0] old_keep_q;
+  logic        [COUNT_W-1:0] old_left_q;
   logic                           old_shift;
 
   // Probe update
@@ -103,30 +106,32 @@ module bs_learn_lists
       for (int beat = 0; beat < ENTRY_BEATS - 1; beat++) begin
         if (capture_select[beat]) begin
           for (int lane = 0; lane < SLOTS_PER_BEAT; lane++) begin
-            old_slot_q[SLOTS_PER_BEAT*beat+lane] <= capture_slots[lane];
+            if (SLOTS_PER_BEAT * beat + lane < SLOTS) begin
+              old_slot_q[SLOTS_PER_BEAT*beat+lane] <= capture_slots[lane];
+            end
           end
         end
       end
     end else if (probe_valid) begin
       old_slot_q[probe_index] <= updated;
     end else if (old_shift) begin
-      for (int index = 0; index < ENTRY_SLOTS - 1; index++) begin
+      for (int index = 0; index < SLOTS - 1; index++) begin
         old_slot_q[index] <= old_slot_q[index+1];
       end
-      old_slot_q[ENTRY_SLOTS-1] <= '0;
+      old_slot_q[SLOTS-1] <= '0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (init) begin
-      for (int index = 0; index < ENTRY_SLOTS; index++) begin
+      for (int index = 0; index < SLOTS; index++) begin
         alive_q[index] <= index < 32'(init_count);
       end
       alive_count_q <= init_count;
     end else if (probe_valid) begin
       alive_q[probe_index]    <= !aged_out;
       promoted_q[probe_index] <= updated.count >= promote_threshold;
-      alive_count_q           <= alive_count_q - SLOT_COUNT_W'(aged_out);
+      alive_count_q           <= alive_count_q - COUNT_W'(aged_out);
     end
   end
 
@@ -134,13 +139,13 @@ module bs_learn_lists
   // init and kept off the search's bit select.
   always_ff @(posedge clk) begin
     if (init) begin
-      for (int index = 0; index < ENTRY_SLOTS; index++) begin
+      for (int index = 0; index < SLOTS; index++) begin
         old_wrapped_q[index] <= old_slot_q[index].position[LANE_W+:COL_W] < first_column;
       end
     end
   end
 
-  for (genvar index = 0; index < ENTRY_SLOTS; index++) begin : g_old_position
+  for (genvar index = 0; index < SLOTS; index++) begin : g_old_position
     assign old_position[index] = old_slot_q[index].position;
   end
 
@@ -149,16 +154,16 @@ module bs_learn_lists
   // NEW LIST
   // The scan finds positions from c0 upward and then wraps to column 0, so a wrapped position goes
   // in front of every unwrapped one and the list stays ascending.
-  new_slot_t [ENTRY_SLOTS-1:0] new_slot_q;
-  logic     [SLOT_COUNT_W-1:0] new_count_q;
-  logic     [SLOT_COUNT_W-1:0] wrapped_count_q;
-  logic     [SLOT_COUNT_W-1:0] insert_at;
+  new_slot_t [SLOTS-1:0] new_slot_q;
+  logic     [COUNT_W-1:0] new_count_q;
+  logic     [COUNT_W-1:0] wrapped_count_q;
+  logic     [COUNT_W-1:0] insert_at;
   logic                        insert;
-  logic      [ENTRY_SLOTS-1:0] new_keep_q;
-  logic     [SLOT_COUNT_W-1:0] new_left_q;
+  logic      [SLOTS-1:0] new_keep_q;
+  logic     [COUNT_W-1:0] new_left_q;
   logic                        new_shift;
 
-  assign new_full = 32'(new_count_q) >= ENTRY_SLOTS;
+  assign new_full = 32'(new_count_q) >= SLOTS;
   assign insert = found_valid && !new_full;
   assign insert_at = found_wrapped ? wrapped_count_q : new_count_q;
 
@@ -168,7 +173,7 @@ module bs_learn_lists
       wrapped_count_q <= '0;
     end else if (insert) begin
       new_count_q     <= new_count_q + 1'b1;
-      wrapped_count_q <= wrapped_count_q + SLOT_COUNT_W'(found_wrapped);
+      wrapped_count_q <= wrapped_count_q + COUNT_W'(found_wrapped);
     end
   end
 
@@ -177,7 +182,7 @@ module bs_learn_lists
       if (insert_at == '0) begin
         new_slot_q[0] <= '{position: found_position, stuck: found_h, wrapped: found_wrapped};
       end
-      for (int index = 1; index < ENTRY_SLOTS; index++) begin
+      for (int index = 1; index < SLOTS; index++) begin
         if (index == 32'(insert_at)) begin
           new_slot_q[index] <= '{
               position: found_position,
@@ -189,10 +194,10 @@ module bs_learn_lists
         end
       end
     end else if (new_shift) begin
-      for (int index = 0; index < ENTRY_SLOTS - 1; index++) begin
+      for (int index = 0; index < SLOTS - 1; index++) begin
         new_slot_q[index] <= new_slot_q[index+1];
       end
-      new_slot_q[ENTRY_SLOTS-1] <= '0;
+      new_slot_q[SLOTS-1] <= '0;
     end
   end
 
@@ -205,7 +210,7 @@ module bs_learn_lists
   assign new_promoted = promote_threshold <= 4'd1;
 
   always_comb begin
-    for (int index = 0; index < ENTRY_SLOTS; index++) begin
+    for (int index = 0; index < SLOTS; index++) begin
       candidate_valid[index] = alive_q[index];
       candidate_key[index] = {
         promoted_q[index],
@@ -214,8 +219,8 @@ module bs_learn_lists
         ~old_wrapped_q[index],
         ~old_slot_q[index].position
       };
-      candidate_valid[ENTRY_SLOTS+index] = index < 32'(new_count_q);
-      candidate_key[ENTRY_SLOTS+index] = {
+      candidate_valid[SLOTS+index] = index < 32'(new_count_q);
+      candidate_key[SLOTS+index] = {
         new_promoted, HIT_COUNT_W'(1), ~AGE_W'(0), ~new_slot_q[index].wrapped, ~new_slot_q[index].position
       };
     end
@@ -225,8 +230,8 @@ module bs_learn_lists
   // Both lists are ascending and disjoint. Every cycle drops an unkept head or moves the lower
   // kept head to the merged list.
   logic                            merge_active_q;
-  defect_slot_t [ENTRY_SLOTS-1:0]  merged_slot_q;
-  logic         [SLOT_COUNT_W-1:0] merged_count_q;
+  defect_slot_t [SLOTS-1:0]  merged_slot_q;
+  logic         [COUNT_W-1:0] merged_count_q;
   logic                            old_ready;
   logic                            new_ready;
   logic                            old_drop;
@@ -282,8 +287,8 @@ module bs_learn_lists
 
   always_ff @(posedge clk) begin
     if (merge_start) begin
-      old_keep_q <= keep[ENTRY_SLOTS-1:0];
-      new_keep_q <= keep[2*ENTRY_SLOTS-1:ENTRY_SLOTS];
+      old_keep_q <= keep[SLOTS-1:0];
+      new_keep_q <= keep[2*SLOTS-1:SLOTS];
       old_left_q <= init_count;
       new_left_q <= new_count_q;
     end else begin
@@ -303,7 +308,7 @@ module bs_learn_lists
       merged_slot_q  <= '0;
       merged_count_q <= '0;
     end else if (take_old || take_new) begin
-      merged_slot_q[merged_count_q[ENTRY_SLOT_W-1:0]] <= taken_slot;
+      merged_slot_q[merged_count_q[INDEX_W-1:0]] <= taken_slot;
       merged_count_q <= merged_count_q + 1'b1;
     end
   end

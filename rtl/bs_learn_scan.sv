@@ -2,21 +2,25 @@
 module bs_learn_scan
   import bs_pkg::*;
   import bs_defect_pkg::*;
-(
+#(
+    parameter int unsigned SLOTS   = ENTRY_SLOTS,  // reduced only for formal
+    parameter int unsigned COUNT_W = $clog2(SLOTS + 1),
+    parameter int unsigned INDEX_W = $clog2(SLOTS)
+) (
     input  logic                                       clk,
     input  logic                                       rst_n,
     input  logic                                       start,           // pulse, inputs below held until idle
     input  logic [SLOT_W-1:0]                          slot_id,
     input  logic [COL_W-1:0]                           first_column,    // c0
-    input  logic [SLOT_COUNT_W-1:0]                    old_count,
-    input  logic [ENTRY_SLOTS-1:0][POSITION_W-1:0]     old_position,
+    input  logic [COUNT_W-1:0]                    old_count,
+    input  logic [SLOTS-1:0][POSITION_W-1:0]     old_position,
     input  logic [7:0]                                 reliable_index,  // by {H, S1, S2}
     input  read_mode_e                                 read_mode,       // of the latest read
     input  logic                                       halt,            // new list full
     output logic                                       busy,
     bs_slot_if.client                                  slot,
     output logic                                       probe_valid,
-    output logic [ENTRY_SLOT_W-1:0]                    probe_index,
+    output logic [INDEX_W-1:0]                    probe_index,
     output logic                                       probe_h,
     output logic                                       probe_evidence,
     output logic                                       found_valid,
@@ -46,7 +50,7 @@ module bs_learn_scan
   // CONTROL
   logic                      active_q;
   logic                      probing;
-  logic [SLOT_COUNT_W-1:0]   probe_next_q;
+  logic [COUNT_W-1:0]   probe_next_q;
   logic [SCAN_COUNT_W-1:0]   scan_issued_q;
   logic [COL_W-1:0]          scan_column_q;
   logic                      scan_issue;
@@ -60,17 +64,17 @@ module bs_learn_scan
   logic                    read1_valid_q;
   logic                    read1_probe_q;
   logic [LANE_W-1:0]       read1_lane_q;
-  logic [ENTRY_SLOT_W-1:0] read1_index_q;
+  logic [INDEX_W-1:0] read1_index_q;
   logic [COL_W-1:0]        read1_column_q;
   logic                    read2_valid_q;
   logic                    read2_probe_q;
   logic [LANE_W-1:0]       read2_lane_q;
-  logic [ENTRY_SLOT_W-1:0] read2_index_q;
+  logic [INDEX_W-1:0] read2_index_q;
   logic [COL_W-1:0]        read2_column_q;
   logic [POSITION_W-1:0]   probe_position;
   logic [SCAN_COUNT_W-1:0] scan_in_flight;
 
-  assign probe_position = old_position[probe_next_q[ENTRY_SLOT_W-1:0]];
+  assign probe_position = old_position[probe_next_q[INDEX_W-1:0]];
 
   assign slot.en = probe_issue || scan_issue;
   assign slot.we = 1'b0;
@@ -92,7 +96,7 @@ module bs_learn_scan
   always_ff @(posedge clk) begin
     read1_probe_q  <= probe_issue;
     read1_lane_q   <= probe_position[LANE_W-1:0];
-    read1_index_q  <= probe_next_q[ENTRY_SLOT_W-1:0];
+    read1_index_q  <= probe_next_q[INDEX_W-1:0];
     read1_column_q <= scan_column_q;
     read2_probe_q  <= read1_probe_q;
     read2_lane_q   <= read1_lane_q;
@@ -105,7 +109,7 @@ module bs_learn_scan
 
   // PROBE RESULT
   logic                    probe3_valid_q;
-  logic [ENTRY_SLOT_W-1:0] probe3_index_q;
+  logic [INDEX_W-1:0] probe3_index_q;
   logic                    probe3_h_q;
   logic                    probe3_s1_q;
   logic                    probe3_s2_q;
@@ -348,7 +352,7 @@ module bs_learn_scan
   end
 
   // OLD POSITION FILTER
-  logic [ENTRY_SLOTS-1:0] in_entry;
+  logic [SLOTS-1:0] in_entry;
   logic                   filter_new_q;  // in no slot of the entry
   logic                   filter_valid_q;
   logic [POSITION_W-1:0]  filter_position_q;
@@ -366,7 +370,7 @@ module bs_learn_scan
   // The slot matches are reduced before their flop, because the found lane decides the new list's
   // insert, which fans out to every slot of that list.
   always_comb begin
-    for (int index = 0; index < ENTRY_SLOTS; index++) begin
+    for (int index = 0; index < SLOTS; index++) begin
       in_entry[index] = index < 32'(old_count) && old_position[index] == taken_position_q;
     end
   end

@@ -1,9 +1,10 @@
-// Threshold search that keeps the candidates whose key ranks among the best ENTRY_SLOTS.
+// Threshold search that keeps the candidates whose key ranks among the best SLOTS.
 module bs_learn_select
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
-    parameter int unsigned CANDIDATES = 2 * ENTRY_SLOTS,
+    parameter int unsigned SLOTS      = ENTRY_SLOTS,  // reduced only for formal
+    parameter int unsigned CANDIDATES = 2 * SLOTS,
     parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
 ) (
     input  logic                                  clk,
@@ -17,7 +18,7 @@ module bs_learn_select
 
   // The threshold is built from the top bit down. Each bit takes a count cycle and a decide cycle,
   // and a candidate is tracked as above the threshold prefix or equal to it.
-  localparam int unsigned GROUP_W = 16;
+  localparam int unsigned GROUP_W = (CANDIDATES < 16) ? CANDIDATES : 16;
   localparam int unsigned GROUPS = CANDIDATES / GROUP_W;
   localparam int unsigned GROUP_COUNT_W = $clog2(GROUP_W + 1);
   localparam int unsigned TOTAL_W = $clog2(CANDIDATES + 1);
@@ -66,7 +67,7 @@ module bs_learn_select
     end
   end
 
-  assign set_bit = 32'(total) >= ENTRY_SLOTS;
+  assign set_bit = 32'(total) >= SLOTS;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -283,7 +283,9 @@ module bs_stuck_learner
   assign entry.abandon = state_q == ST_ABANDON;
 
   // SCAN
-  bs_learn_scan u_scan (
+  bs_learn_scan #(
+      .SLOTS(ENTRY_SLOTS)
+  ) u_scan (
       .clk           (clk),
       .rst_n         (rst_n),
       .start         (scan_start_q),
@@ -315,6 +317,7 @@ module bs_stuck_learner
   logic         [SLOT_COUNT_W-1:0]               merged_count;
 
   bs_learn_lists #(
+      .SLOTS     (ENTRY_SLOTS),
       .SORT_KEY_W(SORT_KEY_W)
   ) u_lists (
       .clk              (clk),
@@ -348,6 +351,7 @@ module bs_stuck_learner
   );
 
   bs_learn_select #(
+      .SLOTS     (ENTRY_SLOTS),
       .CANDIDATES(CANDIDATES),
       .SORT_KEY_W(SORT_KEY_W)
   ) u_select (
