@@ -41,5 +41,7 @@ bind bs_stuck_learner bs_stuck_learner_checker #(
     .merge_start    (merge_start_q),
     .merge_keep     (merge_keep),
     .merged_slot    (merged_slot),
-    .merged_count   (merged_count)
+    .merged_count   (merged_count),
+    .old_count      (old_count_q),
+    .merge_busy     (merge_busy)
 );

@@ -46,7 +46,9 @@ module bs_stuck_learner_checker
     input logic                                          merge_start,
     input logic [   2*ENTRY_SLOTS-1:0]                   merge_keep,
     input defect_slot_t [ENTRY_SLOTS-1:0]                merged_slot,
-    input logic [                    SLOT_COUNT_W-1:0]   merged_count
+    input logic [                    SLOT_COUNT_W-1:0]   merged_count,
+    input logic [                    SLOT_COUNT_W-1:0]   old_count,
+    input logic                                          merge_busy
 );
 
   // From the entry's arrival to the first commit beat or the abandon, the learner works without
@@ -352,6 +354,112 @@ module bs_stuck_learner_checker
       merge_keep
   ) <= ENTRY_SLOTS && (merge_keep & ~candidate_valid) == '0)
   else $error("merge keeps %0d slots", $countones($sampled(merge_keep)));
+
+  // OVERFLOW POLICY
+  // A dropped candidate ranks below every kept one, and as many are kept as fit. The key orders
+  // promoted, count, age and scan order, so the rank is a plain compare of keys.
+  function automatic logic kept_outrank(logic [2*ENTRY_SLOTS-1:0] valid, key_list_t key,
+                                        logic [2*ENTRY_SLOTS-1:0] kept);
+    for (int first = 0; first < 2 * ENTRY_SLOTS; first++) begin
+      for (int second = 0; second < 2 * ENTRY_SLOTS; second++) begin
+        if (kept[first] && valid[second] && !kept[second] && key[first] <= key[second]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic promoted_alive(logic [2*ENTRY_SLOTS-1:0] valid, key_list_t key,
+                                          logic [SLOT_COUNT_W-1:0] count);
+    for (int index = 0; index < ENTRY_SLOTS; index++) begin
+      if (index < 32'(count) && key[index][SORT_KEY_W-1] && !valid[index]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  kept_by_rank :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_start |-> kept_outrank(
+      candidate_valid, candidate_key, merge_keep
+  ))
+  else $error("merge keeps a slot that ranks below a dropped one");
+
+  kept_all_that_fit :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_start |-> $countones(
+      merge_keep
+  ) == (($countones(
+      candidate_valid
+  ) < ENTRY_SLOTS) ? $countones(
+      candidate_valid
+  ) : ENTRY_SLOTS))
+  else
+    $error(
+        "merge keeps %0d slots of %0d",
+        $countones(
+            $sampled(merge_keep)
+        ),
+        $countones(
+            $sampled(candidate_valid)
+        )
+    );
+
+  // An old slot is promoted in its key once probed, and the probes end before the scan does.
+  promoted_not_aged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      select_start || merge_start |-> promoted_alive(
+      candidate_valid, candidate_key, old_count
+  ))
+  else $error("promoted slot dropped for age");
+
+  // Every kept candidate reaches the merged list, found by position at the end of the merge.
+  logic [2*ENTRY_SLOTS-1:0]                 kept_q;
+  logic [2*ENTRY_SLOTS-1:0][POSITION_W-1:0] kept_position_q;
+  logic                                     merging_q;
+  logic                                     merge_busy_q;
+  logic                                     merge_end;
+
+  assign merge_end = merging_q && merge_busy_q && !merge_busy;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      merging_q    <= 1'b0;
+      merge_busy_q <= 1'b0;
+    end else begin
+      merge_busy_q <= merge_busy;
+      if (merge_start) merging_q <= 1'b1;
+      else if (merge_end) merging_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_start) begin
+      kept_q <= merge_keep;
+      for (int index = 0; index < 2 * ENTRY_SLOTS; index++) begin
+        kept_position_q[index] <= ~candidate_key[index][POSITION_W-1:0];
+      end
+    end
+  end
+
+  function automatic logic kept_merged(
+      logic [2*ENTRY_SLOTS-1:0] kept, logic [2*ENTRY_SLOTS-1:0][POSITION_W-1:0] position,
+      defect_slot_t [ENTRY_SLOTS-1:0] slots, logic [SLOT_COUNT_W-1:0] count);
+    logic found;
+    if (32'(count) != $countones(kept)) return 1'b0;
+    for (int index = 0; index < 2 * ENTRY_SLOTS; index++) begin
+      found = 1'b0;
+      for (int slot = 0; slot < ENTRY_SLOTS; slot++) begin
+        if (slot < 32'(count) && slots[slot].position == position[index]) found = 1'b1;
+      end
+      if (kept[index] && !found) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  merge_keeps_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) merge_end |-> kept_merged(
+      kept_q, kept_position_q, merged_slot, merged_count
+  ))
+  else $error("merged list of %0d slots lost a kept slot", $sampled(merged_count));
 
   // WORK BOUND
   logic [$clog2(WORK_LIMIT+1)-1:0] work_cycles_q;
