@@ -43,5 +43,8 @@ bind bs_stuck_learner bs_stuck_learner_checker #(
     .merged_slot    (merged_slot),
     .merged_count   (merged_count),
     .old_count      (old_count_q),
-    .merge_busy     (merge_busy)
+    .merge_busy     (merge_busy),
+    .found_wrapped  (found_wrapped),
+    .probe_valid    (probe_valid),
+    .probe_index    (probe_index)
 );

@@ -48,7 +48,10 @@ module bs_stuck_learner_checker
     input defect_slot_t [ENTRY_SLOTS-1:0]                merged_slot,
     input logic [                    SLOT_COUNT_W-1:0]   merged_count,
     input logic [                    SLOT_COUNT_W-1:0]   old_count,
-    input logic                                          merge_busy
+    input logic                                          merge_busy,
+    input logic                                          found_wrapped,
+    input logic                                          probe_valid,
+    input logic [                    ENTRY_SLOT_W-1:0]   probe_index
 );
 
   // From the entry's arrival to the first commit beat or the abandon, the learner works without
@@ -309,6 +312,36 @@ module bs_stuck_learner_checker
       if (merge_start) merged_q <= 1'b1;
     end
   end
+
+  // SCAN ORDER
+  // Probes come in slot order, and finds in scan order from c0, wrapped columns last.
+  logic [SLOT_COUNT_W-1:0] probes_q;
+  logic                    any_found_q;
+  logic [  POSITION_W:0]   last_found_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || scan_start) begin
+      probes_q    <= '0;
+      any_found_q <= 1'b0;
+    end else begin
+      if (probe_valid) probes_q <= probes_q + 1'b1;
+      if (found_valid) any_found_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (found_valid) last_found_q <= {found_wrapped, found_position};
+  end
+
+  probe_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      probe_valid |-> 32'(probe_index) == 32'(probes_q) && probes_q < old_count)
+  else $error("probe of slot %0d after %0d probes", $sampled(probe_index), $sampled(probes_q));
+
+  found_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      found_valid && any_found_q |-> {found_wrapped, found_position} > last_found_q)
+  else $error("scan found position %0d out of scan order", $sampled(found_position));
 
   insert_unstored :
   assert property (@(posedge clk) disable iff (!rst_n) found_valid && !new_full |-> !stored(
