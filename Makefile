@@ -333,7 +333,8 @@ SBY ?= sby
 # must end in FAIL with a counterexample; a pass or any other end fails the target.
 FORMAL_XFAIL :=
 FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache-ownership \
-  defect_cache-answer dec_front dec_term sched_order-count3 sched_order-count4 fifo stuck_learner
+  defect_cache-answer dec_front dec_term sched_order-count3 sched_order-count4 fifo stuck_learner \
+  learn_lists-order learn_lists-capacity learn_lists-keeps learn_select learn_scan
 
 $(FORMAL_DIR)/%.result:
 	@name=$*; file=$${name%%-*}; task=$${name#$$file}; task=$${task#-}; \

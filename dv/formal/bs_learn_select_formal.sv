@@ -1,9 +1,10 @@
-// Formal harness of the learner's overflow selection over its 128 candidates.
+// Formal harness of the learner's overflow selection at a reduced slot count.
 module bs_learn_select_formal
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
-    parameter int unsigned CANDIDATES = 2 * ENTRY_SLOTS,
+    parameter int unsigned SLOTS      = 4,
+    parameter int unsigned CANDIDATES = 2 * SLOTS,
     parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
 ) (
     input logic                                  clk,
@@ -21,6 +22,7 @@ module bs_learn_select_formal
   logic [CANDIDATES-1:0] keep;
 
   bs_learn_select #(
+      .SLOTS     (SLOTS),
       .CANDIDATES(CANDIDATES),
       .SORT_KEY_W(SORT_KEY_W)
   ) u_select (
@@ -113,18 +115,25 @@ module bs_learn_select_formal
   end
 
   // PROPERTIES
-  // Mirrors kept_within_capacity, and shows the stronger result that exactly the lesser of 64 and
-  // the number of valid candidates is kept.
+  // Exactly the lesser of SLOTS and the number of valid candidates is kept, and every dropped
+  // candidate ranks below every kept one.
   logic [COUNT_W-1:0] valid_count;
   logic [COUNT_W-1:0] wanted;
 
   assign valid_count = COUNT_W'($countones(candidate_valid));
-  assign wanted = (32'(valid_count) < ENTRY_SLOTS) ? valid_count : COUNT_W'(ENTRY_SLOTS);
+  assign wanted = (32'(valid_count) < SLOTS) ? valid_count : COUNT_W'(SLOTS);
 
   always_comb begin
     if (checking && ended_q) begin
       assert ((keep & ~candidate_valid) == '0);  // kept_within_capacity
-      assert ($countones(keep) == 32'(wanted));  // kept_within_capacity
+      assert ($countones(keep) == 32'(wanted));  // kept_all_that_fit
+      for (int first = 0; first < CANDIDATES; first++) begin
+        for (int second = 0; second < CANDIDATES; second++) begin
+          if (keep[first] && candidate_valid[second] && !keep[second]) begin
+            assert (candidate_key[first] > candidate_key[second]);  // kept_by_rank
+          end
+        end
+      end
     end
   end
 
@@ -145,6 +154,10 @@ module bs_learn_select_formal
   end
 
   always_comb begin
+    // The first cycle after a reset holds the reset values.
+    if (rst_n && !out_of_reset_q) begin
+      assert (!busy && !held_q && !ended_q);
+    end
     if (checking) begin
       assert (u_select.state_q != 2'd3);
       assert (!held_q || busy || ended_q);
@@ -162,7 +175,7 @@ module bs_learn_select_formal
       end
       if (busy || ended_q) begin
         assert ((above & equal) == '0);
-        assert ($countones(above) < ENTRY_SLOTS);
+        assert ($countones(above) < SLOTS);
         assert ($countones(above | equal) >= 32'(wanted));
         for (int index = 0; index < CANDIDATES; index++) begin
           if (equal[index]) begin

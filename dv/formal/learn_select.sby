@@ -1,11 +1,12 @@
 [options]
 mode prove
+depth 1
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
-read_slang bs_pkg.sv bs_defect_pkg.sv bs_learn_select.sv bs_learn_select_formal.sv --top bs_learn_select_formal
+read_slang -DBS_Z=16 bs_pkg.sv bs_defect_pkg.sv bs_learn_select.sv bs_learn_select_formal.sv --top bs_learn_select_formal
 prep -top bs_learn_select_formal
 
 [files]

@@ -1,0 +1,17 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DBS_Z=16 bs_pkg.sv bs_defect_pkg.sv bs_slot_if.sv bs_learn_scan.sv bs_learn_scan_formal.sv --top bs_learn_scan_formal
+prep -top bs_learn_scan_formal
+
+[files]
+rtl/bs_pkg.sv
+rtl/bs_defect_pkg.sv
+rtl/bs_slot_if.sv
+rtl/bs_learn_scan.sv
+dv/formal/bs_learn_scan_formal.sv
