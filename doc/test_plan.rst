@@ -623,6 +623,31 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - full, pdr
      - ``start_when_idle``, ``lookup_in_order``, ``commit_in_order``, ``commit_length``, ``header_fields`` (key and valid terms), ``abandon_in_order``, ``done_in_order``, ``done_slot_of_run``, ``slot_reads_in_job`` (without the column range), ``slot_of_run``
      - passes
+   * - the scan probes every old slot once, in index order, before it ends, and finds positions in strictly ascending scan order from c0, each in the code, flagged wrapped exactly when its column is below c0, and never one of the old entry
+     - ``bs_learn_scan``, 4 slots, Z = 16, slot read data free, halt free
+     - full, k-induction at depth 1 (``learn_scan``)
+     - ``probe_in_order``, ``found_in_order``, ``insert_unstored`` (old entry only)
+     - passes, 67 s
+   * - an insert is in no list, the candidates hold no position twice, and the merged list is strictly ascending
+     - ``bs_learn_lists``, 4 slots, Z = 16
+     - full, k-induction at depth 1 (``learn_lists-order``)
+     - ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``
+     - passes, 20 s
+   * - no list holds more than its slots, and the merge never writes past the last slot
+     - ``bs_learn_lists``, as above
+     - full, pdr (``learn_lists-capacity``)
+     - ``lists_within_capacity``
+     - passes, 26 s
+   * - a promoted old slot is still alive when the lists go to the merge, and at the end of the merge the merged list holds exactly the kept candidates
+     - ``bs_learn_lists``, as above
+     - full, k-induction at depth 1 (``learn_lists-keeps``)
+     - ``promoted_not_aged``, ``merge_keeps_kept``
+     - passes, 25 s
+   * - the selection keeps only valid candidates, exactly the lesser of the slots and the valid candidates, and every candidate it drops ranks below every one it keeps
+     - ``bs_learn_select``, 4 slots (8 candidates) with full 26-bit keys
+     - full, k-induction at depth 1 (``learn_select``)
+     - ``kept_within_capacity``, ``kept_all_that_fit``, ``kept_by_rank``
+     - passes, 27 s
 
 Each fault below was applied to a copy of the tree to show that its proof can fail, and never kept.
 
@@ -660,14 +685,34 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``dec_term``
    * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
      - ``defect_cache-answer``, at cycle 31
+   * - the lists age a promoted slot that had no evidence
+     - ``learn_lists-keeps``, and a bounded run of its harness at cycle 3
+   * - the merge drops a kept old head whose count is 3
+     - ``learn_lists-keeps``, and a bounded run of its harness at cycle 6
+   * - the merge's head compare reversed
+     - ``learn_lists-order``, and a bounded run of its harness at cycle 4
+   * - the selection sets a threshold bit only when more than the slots reach it
+     - ``learn_select``, and a bounded run of its harness with 8-bit keys at cycle 4
+   * - the scan's old-position filter passes every position
+     - a bounded run of the ``learn_scan`` harness, at cycle 9
+   * - the scan's extractor takes the highest lane of a column but clears the lowest
+     - a bounded run of the ``learn_scan`` harness, at cycle 7
 
 The learner's sequence proof runs at Z = 16, the smallest size the RTL supports. Its lists, selection and CRC are cut to free values, so the proof holds whatever they return. The scheduler's half of the learner's run rule is proved in ``job_scheduler-ownership``: a run starts only for an owed slot after a decode that succeeded and a CRC-32 that passed (``learn_start_owed``, ``learn_start_after_success``), one run at a time (``learn_one_run``). That proof assumes that the learner reports done only for its running slot, which ``done_in_order`` and ``done_slot_of_run`` give here.
 
-The learner's lists and its overflow selection have harnesses, ``learn_lists`` (tasks ``order`` and ``capacity``) and ``learn_select``, but no result yet, so they are not in ``FORMAL_PROOFS``. They state that an insert is in no list, that no position is held twice, that the merged list is strictly ascending, that no list holds more than 64 slots, and that the selection keeps exactly the lesser of 64 and the number of valid candidates, with induction lemmas for a full proof. The entry's 64 slots are a constant of the format, so the lists can only be proved at full capacity. The ``order`` task takes the ``capacity`` task's result that the merge never writes past slot 63. The lists harness also assumes the scan's side, which is not proved: each old slot is probed once in index order, and finds come in scan order from c0 and never hit the old entry.
+The learner's scan, lists and selection take their slot count as a parameter whose default is the entry's 64 slots, and their proofs run at 4 slots and Z = 16. At 64 slots the earlier forms of the lists and selection harnesses did not decide in k-induction, pdr or bounded runs of 10 to 20 minutes each, and the present forms have not been run at that size. Each harness drives its unit from free inputs and assumes what its neighbours give it.
 
-None of them decided on a shared machine at a load average of 20 to 35. In k-induction at depth 1, ``learn_lists-order`` was still in its first step after 20 minutes and ``learn_lists-capacity`` after 10. Earlier forms of the lists harness ran k-induction for over 10 minutes, a BMC that reached 3 cycles in 2 minutes, and a pdr whose model was still being built after 18 minutes. ``learn_select`` ran pdr for 16 minutes, and a BMC at 8-bit keys reached 4 cycles. Until they decide, these properties rest on the checker's ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``, ``lists_within_capacity`` and ``kept_within_capacity`` in simulation. With the scan's old-position filter removed in a copy of the RTL, all five fired in ``learn_unit_random_z16`` in the simulator.
+- ``learn_lists`` assumes a checked old entry at init, and the scan's side: each old slot is probed once in index order and all of them before the scan ends, and finds come in strictly ascending scan order from c0, flagged wrapped below c0, in the code and never one of the old entry. ``learn_scan`` proves each of these on the scan, with the slot buffer's read data free. The keep mask is assumed to keep valid candidates only and at most the slot count, which ``learn_select`` proves. The ``order`` and ``keeps`` tasks also assume the ``capacity`` task's result that the merge never writes past the last slot.
+- ``learn_select`` assumes that the candidates are held from the start to the end of the search and that no two valid candidates share the key of the threshold prefix, which ``candidates_distinct`` implies because the key ends in the position.
+- ``learn_scan`` assumes that the learner starts it only when it is idle, with c0 under 144 and at most the slot count of old slots, and holds them until it ends.
 
-These properties are not proved yet: the learner's lists and selection (above), and the bound on the scheduler's result once DRAM responds. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
+Together they give the learner's list rules: positions strictly ascending, no position stored twice, never more than the slots, the overflow's choice of the dropped slots by rank, and no promoted slot lost except by that choice, from the probe of the old slot to the merged list. The capture of the old entry and the commit's beats are outside these proofs and are checked against the testbench's model. The rank is the candidate key (promoted, count, lower age, scan order from c0), so ``kept_by_rank`` is the overflow policy of the specification's Learner section. Each property is also a concurrent assertion of the learner checker, which runs in every simulation of ``tb_learner`` and ``tb_top`` at 64 slots. The checker has no counterpart of three terms of the scan proof: the count of probes when the scan ends, the wrapped flag and the code range of a find. The times in the table are wall times of the proofs' make targets, two at a time on a machine at a load average of about 60. For the same runs sby reports 5 to 7 s of process time for each of the lists and selection proofs and 34 s for the scan proof.
+
+Four faults were also applied to copies of the tree and run in the simulator with ``learn_unit_random_z16``. Ageing a promoted slot fired ``promoted_not_aged``, dropping a kept old head with count 3 fired ``merge_keeps_kept``, a selection that keeps the candidates below each threshold bit fired ``kept_by_rank`` and ``kept_all_that_fit``, and the extractor fault of the table fired ``found_in_order``.
+
+For the four faults in the lists and the selection, the proof itself failed its induction, and a bounded run of the same harness (depth 24, or 40 for the selection) found a counterexample at the cycle given. The two faults in the scan were run in the bounded form only (depth 20). In every one of them an induction lemma failed first, ahead of the property it supports.
+
+The bound on the scheduler's mask result once DRAM responds is not proved. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. No proof of it was attempted, because one expansion alone takes 144 cycles, past the reach of the cache harness's bounded runs. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Running the tests in CI
 -----------------------
@@ -697,6 +742,9 @@ A CPU figure below is the user and system time of the processes, which we give w
    * - ``job_scheduler-ownership`` (abc pdr, one core)
      - about 12 min
      - ``make formal``
+   * - the five proofs of the learner's scan, lists and selection, summed
+     - 165 s wall, about 60 s of process time by sby's count
+     - the proofs' targets of ``make formal``, two jobs
    * - the other eight proofs, summed
      - 541 s wall (``job_scheduler-order`` 260 s, ``job_scheduler-lookup`` 198 s)
      - ``make formal``
