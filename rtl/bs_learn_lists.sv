@@ -3,7 +3,7 @@ module bs_learn_lists
   import bs_pkg::*;
   import bs_defect_pkg::*;
 #(
-    parameter int unsigned SLOTS      = ENTRY_SLOTS,          // reduced only for formal
+    parameter int unsigned SLOTS      = ENTRY_SLOTS,  // reduced only for formal
     parameter int unsigned COUNT_W    = $clog2(SLOTS + 1),
     parameter int unsigned INDEX_W    = $clog2(SLOTS),
     parameter int unsigned SORT_KEY_W = 1 + HIT_COUNT_W + AGE_W + 1 + POSITION_W
@@ -15,27 +15,27 @@ module bs_learn_lists
     input  logic [ENTRY_BEATS-2:0]                       capture_select,  // bit 0 for slot beat 1
     input  logic [AXI_DATA_W-1:0]                        capture_data,
     input  logic                                         init,           // pulse before the scan
-    input  logic [COUNT_W-1:0]                      init_count,
+    input  logic [COUNT_W-1:0]                           init_count,
     input  logic [COL_W-1:0]                             first_column,
     input  logic                                         probe_valid,
-    input  logic [INDEX_W-1:0]                      probe_index,
+    input  logic [INDEX_W-1:0]                           probe_index,
     input  logic                                         probe_h,
     input  logic                                         probe_evidence,
     input  logic                                         found_valid,
     input  logic [POSITION_W-1:0]                        found_position,
     input  logic                                         found_h,
     input  logic                                         found_wrapped,
-    output logic [SLOTS-1:0][POSITION_W-1:0]       old_position,
+    output logic [SLOTS-1:0][POSITION_W-1:0]             old_position,
     output logic                                         new_full,
-    output logic [COUNT_W-1:0]                      new_count,
-    output logic [COUNT_W-1:0]                      alive_count,
-    output logic [2*SLOTS-1:0]                     candidate_valid,
-    output logic [2*SLOTS-1:0][SORT_KEY_W-1:0]     candidate_key,
-    input  logic [2*SLOTS-1:0]                     keep,
+    output logic [COUNT_W-1:0]                           new_count,
+    output logic [COUNT_W-1:0]                           alive_count,
+    output logic [2*SLOTS-1:0]                           candidate_valid,
+    output logic [2*SLOTS-1:0][SORT_KEY_W-1:0]           candidate_key,
+    input  logic [2*SLOTS-1:0]                           keep,
     input  logic                                         merge_start,
     output logic                                         merge_busy,
-    output defect_slot_t [SLOTS-1:0]               merged_slot,
-    output logic [COUNT_W-1:0]                      merged_count
+    output defect_slot_t [SLOTS-1:0]                     merged_slot,
+    output logic [COUNT_W-1:0]                           merged_count
 );
 
   localparam int unsigned LANE_W = $clog2(Z);

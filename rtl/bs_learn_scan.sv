@@ -12,15 +12,15 @@ module bs_learn_scan
     input  logic                                       start,           // pulse, inputs below held until idle
     input  logic [SLOT_W-1:0]                          slot_id,
     input  logic [COL_W-1:0]                           first_column,    // c0
-    input  logic [COUNT_W-1:0]                    old_count,
-    input  logic [SLOTS-1:0][POSITION_W-1:0]     old_position,
+    input  logic [COUNT_W-1:0]                         old_count,
+    input  logic [SLOTS-1:0][POSITION_W-1:0]           old_position,
     input  logic [7:0]                                 reliable_index,  // by {H, S1, S2}
     input  read_mode_e                                 read_mode,       // of the latest read
     input  logic                                       halt,            // new list full
     output logic                                       busy,
     bs_slot_if.client                                  slot,
     output logic                                       probe_valid,
-    output logic [INDEX_W-1:0]                    probe_index,
+    output logic [INDEX_W-1:0]                         probe_index,
     output logic                                       probe_h,
     output logic                                       probe_evidence,
     output logic                                       found_valid,
@@ -50,7 +50,7 @@ module bs_learn_scan
   // CONTROL
   logic                      active_q;
   logic                      probing;
-  logic [COUNT_W-1:0]   probe_next_q;
+  logic [COUNT_W-1:0]        probe_next_q;
   logic [SCAN_COUNT_W-1:0]   scan_issued_q;
   logic [COL_W-1:0]          scan_column_q;
   logic                      scan_issue;
@@ -64,12 +64,12 @@ module bs_learn_scan
   logic                    read1_valid_q;
   logic                    read1_probe_q;
   logic [LANE_W-1:0]       read1_lane_q;
-  logic [INDEX_W-1:0] read1_index_q;
+  logic [INDEX_W-1:0]      read1_index_q;
   logic [COL_W-1:0]        read1_column_q;
   logic                    read2_valid_q;
   logic                    read2_probe_q;
   logic [LANE_W-1:0]       read2_lane_q;
-  logic [INDEX_W-1:0] read2_index_q;
+  logic [INDEX_W-1:0]      read2_index_q;
   logic [COL_W-1:0]        read2_column_q;
   logic [POSITION_W-1:0]   probe_position;
   logic [SCAN_COUNT_W-1:0] scan_in_flight;
@@ -109,7 +109,7 @@ module bs_learn_scan
 
   // PROBE RESULT
   logic                    probe3_valid_q;
-  logic [INDEX_W-1:0] probe3_index_q;
+  logic [INDEX_W-1:0]      probe3_index_q;
   logic                    probe3_h_q;
   logic                    probe3_s1_q;
   logic                    probe3_s2_q;
@@ -352,7 +352,7 @@ module bs_learn_scan
   end
 
   // OLD POSITION FILTER
-  logic [SLOTS-1:0] in_entry;
+  logic [SLOTS-1:0]       in_entry;
   logic                   filter_new_q;  // in no slot of the entry
   logic                   filter_valid_q;
   logic [POSITION_W-1:0]  filter_position_q;
