@@ -158,7 +158,8 @@ module bs_learn_scan_formal
   end
 
   // PROPERTIES
-  // The lists harness assumes each of them.
+  // The lists harness assumes each of them. The checker has no counterpart of the probe count at
+  // the end, the wrapped flag or the code range.
   logic busy_q;
 
   always_ff @(posedge clk) begin
@@ -167,12 +168,13 @@ module bs_learn_scan_formal
 
   always_comb begin
     if (checking) begin
+      // probe_in_order
       assert (!probe_valid || (busy && 32'(probe_index) == 32'(probes_q) && probes_q < old_count));
       assert (!(busy_q && !busy) || probes_q == old_count);
       if (found_valid) begin
-        assert (busy && in_code(found_position) && !in_old(found_position));
+        assert (busy && in_code(found_position) && !in_old(found_position));  // insert_unstored
         assert (found_wrapped == (found_position[LANE_W+:COL_W] < first_column));
-        assert (!any_found_q || {found_wrapped, found_position} > last_found_q);
+        assert (!any_found_q || {found_wrapped, found_position} > last_found_q);  // found_in_order
       end
     end
   end
