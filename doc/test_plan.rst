@@ -627,27 +627,27 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - ``bs_learn_scan``, 4 slots, Z = 16, slot read data free, halt free
      - full, k-induction at depth 1 (``learn_scan``)
      - ``probe_in_order``, ``found_in_order``, ``insert_unstored`` (old entry only)
-     - passes, 67 s
+     - passes, 47 s
    * - an insert is in no list, the candidates hold no position twice, and the merged list is strictly ascending
      - ``bs_learn_lists``, 4 slots, Z = 16
      - full, k-induction at depth 1 (``learn_lists-order``)
      - ``insert_unstored``, ``candidates_distinct``, ``merged_in_order``
-     - passes, 20 s
+     - passes, 8 s
    * - no list holds more than its slots, and the merge never writes past the last slot
      - ``bs_learn_lists``, as above
      - full, pdr (``learn_lists-capacity``)
      - ``lists_within_capacity``
-     - passes, 26 s
+     - passes, 12 s
    * - a promoted old slot is still alive when the lists go to the merge, and at the end of the merge the merged list holds exactly the kept candidates
      - ``bs_learn_lists``, as above
      - full, k-induction at depth 1 (``learn_lists-keeps``)
      - ``promoted_not_aged``, ``merge_keeps_kept``
-     - passes, 25 s
+     - passes, 11 s
    * - the selection keeps only valid candidates, exactly the lesser of the slots and the valid candidates, and every candidate it drops ranks below every one it keeps
      - ``bs_learn_select``, 4 slots (8 candidates) with full 26-bit keys
      - full, k-induction at depth 1 (``learn_select``)
      - ``kept_within_capacity``, ``kept_all_that_fit``, ``kept_by_rank``
-     - passes, 27 s
+     - passes, 11 s
 
 Each fault below was applied to a copy of the tree to show that its proof can fail, and never kept.
 
@@ -706,7 +706,7 @@ The learner's scan, lists and selection take their slot count as a parameter who
 - ``learn_select`` assumes that the candidates are held from the start to the end of the search and that no two valid candidates share the key of the threshold prefix, which ``candidates_distinct`` implies because the key ends in the position.
 - ``learn_scan`` assumes that the learner starts it only when it is idle, with c0 under 144 and at most the slot count of old slots, and holds them until it ends.
 
-Together they give the learner's list rules: positions strictly ascending, no position stored twice, never more than the slots, the overflow's choice of the dropped slots by rank, and no promoted slot lost except by that choice, from the probe of the old slot to the merged list. The capture of the old entry and the commit's beats are outside these proofs and are checked against the testbench's model. The rank is the candidate key (promoted, count, lower age, scan order from c0), so ``kept_by_rank`` is the overflow policy of the specification's Learner section. Each property is also a concurrent assertion of the learner checker, which runs in every simulation of ``tb_learner`` and ``tb_top`` at 64 slots. The checker has no counterpart of three terms of the scan proof: the count of probes when the scan ends, the wrapped flag and the code range of a find. The times in the table are wall times of the proofs' make targets, two at a time on a machine at a load average of about 60. For the same runs sby reports 5 to 7 s of process time for each of the lists and selection proofs and 34 s for the scan proof.
+Together they give the learner's list rules: positions strictly ascending, no position stored twice, never more than the slots, the overflow's choice of the dropped slots by rank, and no promoted slot lost except by that choice, from the probe of the old slot to the merged list. The capture of the old entry and the commit's beats are outside these proofs and are checked against the testbench's model. The rank is the candidate key (promoted, count, lower age, scan order from c0), so ``kept_by_rank`` is the overflow policy of the specification's Learner section. Each property is also a concurrent assertion of the learner checker, which runs in every simulation of ``tb_learner`` and ``tb_top`` at 64 slots. The checker has no counterpart of three terms of the scan proof: the count of probes when the scan ends, the wrapped flag and the code range of a find. The times in the table for these five proofs are wall times of ``make formal JOBS=2`` on the shared machine at a load average of about 25, in which all 17 proofs passed. For the same run sby reports 4 to 6 s of process time for each of the lists and selection proofs and 28 s for the scan proof.
 
 Four faults were also applied to copies of the tree and run in the simulator with ``learn_unit_random_z16``. Ageing a promoted slot fired ``promoted_not_aged``, dropping a kept old head with count 3 fired ``merge_keeps_kept``, a selection that keeps the candidates below each threshold bit fired ``kept_by_rank`` and ``kept_all_that_fit``, and the extractor fault of the table fired ``found_in_order``.
 
@@ -743,8 +743,8 @@ A CPU figure below is the user and system time of the processes, which we give w
      - about 12 min
      - ``make formal``
    * - the five proofs of the learner's scan, lists and selection, summed
-     - 165 s wall, about 60 s of process time by sby's count
-     - the proofs' targets of ``make formal``, two jobs
+     - 89 s wall, 48 s of process time by sby's count
+     - ``make formal JOBS=2``
    * - the other eight proofs, summed
      - 541 s wall (``job_scheduler-order`` 260 s, ``job_scheduler-lookup`` 198 s)
      - ``make formal``
