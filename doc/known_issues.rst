@@ -8,7 +8,7 @@ Missed targets
 
 - Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz in its own estimate of layout, by 54 ps (total -72 ps) on the APB read from ``psel`` to the read-data register, whose input delay takes 40 % of the period. The worst path moves between runs by tens of picoseconds: two fixes made here (the learner's capture select decoded before its register, and the held line's way registered in the cache's tag stage) removed the earlier worst paths at -32 and -4 ps, the same RTL with the first form of the second fix gave -0.08 ps, and the RTL before these changes gave +27 ps. The next step is to register the APB request before the read multiplexer, which costs one wait state on every register access and changes the interface note.
 - Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
-- The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots earlier forms of the lists and selection harnesses did not decide in k-induction, pdr or bounded runs of 10 to 20 minutes each, the present forms were not run at that size, and there the properties rest on the learner checker's assertions in simulation. Not proved is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first and one expansion alone takes 144 cycles, past the 24 and 40 cycles the cache proofs reach. No proof of it was attempted, and the specification gives no bound in cycles. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
+- The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. Not proved is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first and one expansion alone takes 144 cycles, past the 24 and 40 cycles the cache proofs reach. No proof of it was attempted, and the specification gives no bound in cycles. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 
 Verification weaknesses
 -----------------------

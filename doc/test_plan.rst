@@ -700,7 +700,7 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
 
 The learner's sequence proof runs at Z = 16, the smallest size the RTL supports. Its lists, selection and CRC are cut to free values, so the proof holds whatever they return. The scheduler's half of the learner's run rule is proved in ``job_scheduler-ownership``: a run starts only for an owed slot after a decode that succeeded and a CRC-32 that passed (``learn_start_owed``, ``learn_start_after_success``), one run at a time (``learn_one_run``). That proof assumes that the learner reports done only for its running slot, which ``done_in_order`` and ``done_slot_of_run`` give here.
 
-The learner's scan, lists and selection take their slot count as a parameter whose default is the entry's 64 slots, and their proofs run at 4 slots and Z = 16. At 64 slots the earlier forms of the lists and selection harnesses did not decide in k-induction, pdr or bounded runs of 10 to 20 minutes each, and the present forms have not been run at that size. Each harness drives its unit from free inputs and assumes what its neighbours give it.
+The learner's scan, lists and selection take their slot count as a parameter whose default is the entry's 64 slots, and their proofs run at 4 slots and Z = 16. At 64 slots neither the earlier forms of the lists and selection harnesses nor the present ones decided (see the known issues). Each harness drives its unit from free inputs and assumes what its neighbours give it.
 
 - ``learn_lists`` assumes a checked old entry at init, and the scan's side: each old slot is probed once in index order and all of them before the scan ends, and finds come in strictly ascending scan order from c0, flagged wrapped below c0, in the code and never one of the old entry. ``learn_scan`` proves each of these on the scan, with the slot buffer's read data free. The keep mask is assumed to keep valid candidates only and at most the slot count, which ``learn_select`` proves. The ``order`` and ``keeps`` tasks also assume the ``capacity`` task's result that the merge never writes past the last slot.
 - ``learn_select`` assumes that the candidates are held from the start to the end of the search and that no two valid candidates share the key of the threshold prefix, which ``candidates_distinct`` implies because the key ends in the position.
