@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Every fault below but DM9 and DM10 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -130,8 +130,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DM9
      - A corrupted entry is dropped on every lookup and every learner run abandons it, so the codeword never gets a mask again. A flip of the valid bit makes the entry silently absent.
      - low
-     - Not fixed. The learner could rewrite an entry that failed its checks, and every header but an all-zero one could be checked.
-     - listed in the known issues. The drop and the abandon are checked by learner test ``learn_unit_bad`` and top tests ``defect_learner_bad_fill`` and ``defect_random``
+     - Fixed for a corrupt entry: a learning job that reads it corrupt twice rebuilds it from its own evidence (RB1, RB2). Not fixed for a flipped valid bit, which still makes the entry absent until a learning job with evidence writes a new one from empty, nor for a corrupt entry of a codeword that has no successful learning job, which stays dropped at every mask-step lookup.
+     - top tests ``rebuild_corrupt_entry`` and ``rebuild_wrong_key``, learner test ``learn_unit_rebuild``, cache test ``cache_rebuild``. The flipped valid bit is listed in the known issues.
    * - DM10
      - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked for ever.
      - low
@@ -197,3 +197,13 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The scheduler passes over the slot of the port's request until the cycle after that request is taken, so the slot is not live in that cycle and the cache drops the stale lookup before the next one arrives.
      - formal proof ``job_scheduler-lookup`` (``one_lookup_per_slot``) and top test ``defect_stale_on_port``
+   * - RB1
+     - A good entry is evicted, and the learner's fill of it gets one bad beat (an error response, or a bit flipped on the bus) while the DRAM copy is good. A rebuild from empty overwrites the good copy, so a page that needs its mask loses it for good, and the statistic counts a corruption that never happened.
+     - high
+     - The learner rebuilds only when a second read, with OKAY on every beat, finds the entry corrupt again. A read with an error response abandons the run as before, and a second read that passes is used as it is.
+     - top test ``rebuild_bad_beat_no_rebuild``, learner test ``learn_unit_rebuild``, cache test ``cache_rebuild``
+   * - RB2
+     - After a failed fill its line and miss-status register are released. Another slot's lookup of the same key opens a new fill while the learner commits its rebuilt entry, and AXI does not order that read against the write, so the key ends in two ways, or the next learner run reads the corrupt copy and rebuilds again.
+     - medium
+     - The second read that decides a rebuild leaves its line allocated to the address and held by the learner, and the rebuilt entry is committed through it under the ordinary commit rule. Lookups of the address join it and wait for the write, so the key never sits in two ways and no read meets the write.
+     - top test ``rebuild_meets_lookup_prefetch``, cache test ``cache_rebuild``, and the cache checker's ``line_unique`` (one address in one way at most) and rebuild assertions

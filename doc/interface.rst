@@ -279,6 +279,11 @@ A transfer is judged on the state of the block in its setup cycle, and a read re
      - WO
      - 
      - command, sets every statistic to zero
+   * - 0x144
+     - ``DEFECT_REBUILDS``
+     - RO
+     - 
+     - statistic 16, 32-bit, saturating, reset 0
    * - 0x1000 + 4 e
      - ``MATRIX``
      - RW
@@ -294,7 +299,7 @@ A transfer is judged on the state of the block in its setup cycle, and a read re
 Statistics
 ~~~~~~~~~~
 
-Every statistic counts events and saturates at 2^32-1, one event per cycle at most. ``STAT_CLEAR`` takes effect at the end of its transfer, and an event in that cycle is not counted.
+Every statistic counts events and saturates at 2^32-1, one event per cycle at most. Statistics 0 to 15 are read in the ``STAT`` window and statistic 16 at ``DEFECT_REBUILDS``. ``STAT_CLEAR`` takes effect at the end of its transfer, and an event in that cycle is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -341,7 +346,7 @@ Every statistic counts events and saturates at 2^32-1, one event per cycle at mo
      - fills dropped because the entry failed its checks or a read beat was not OKAY, one count a fill (learner write errors count in ``LEARN_ERRORS`` only)
    * - 12
      - ``DEFECT_HITS``
-     - lookups and prefetches whose entry address had a valid line, or a fill or write-back in flight, whatever key the entry holds
+     - lookups and prefetches whose entry address had a valid line, a fill or write-back in flight, or a rebuild line, whatever key the entry holds
    * - 13
      - ``DEFECT_MISSES``
      - lookups and prefetches that issued a DRAM read
@@ -351,6 +356,9 @@ Every statistic counts events and saturates at 2^32-1, one event per cycle at mo
    * - 15
      - ``LEARN_ERRORS``
      - learner write-backs that ended with an error response
+   * - 16
+     - ``DEFECT_REBUILDS``
+     - learner runs that decided to rebuild a corrupt entry after a second read found it corrupt again, one count a decision whatever its write response (read at 0x144, not in the ``STAT`` window)
 
 Matrix load and commit
 ----------------------
@@ -634,3 +642,23 @@ Requests that meet
      - never issued, the lookup joins the write-back
    * - reset with DRAM reads or a write outstanding
      - the transactions are abandoned, and responses that arrive after reset are accepted and dropped
+   * - a learner lookup that finds its entry corrupt (all beats OKAY, checks failed)
+     - the learner looks the key up again in the next cycle, and each read counts in ``DEFECT_MISSES`` and ``DEFECT_BAD`` as usual
+   * - a learner lookup whose read has a beat that is not OKAY, in its first or second read
+     - the update is abandoned, nothing is rebuilt or written
+   * - a bit flipped on the bus in the learner's first read of a good entry
+     - the second read passes, the learner updates the good entry, ``DEFECT_BAD`` counts 1 and ``DEFECT_REBUILDS`` nothing
+   * - a corrupt entry whose header holds another key
+     - corrupt for the learner's key, rebuilt for it on a second corrupt read
+   * - a rebuild whose job gives no evidence
+     - an entry with the job's key, the valid bit and no slot is written
+   * - a lookup or prefetch of an entry while the learner's second read of it is in flight
+     - it joins that read, and gets MASK_BAD if the entry is corrupt again, or the entry if it passes
+   * - a lookup of an entry from the end of the learner's second corrupt read until the rebuild's write response
+     - counted as a hit, it waits and sees the rebuilt entry, or reads the entry again after an error response
+   * - a prefetch of an entry being rebuilt
+     - counted as a hit, no DRAM read
+   * - reset during the learner's second read or a rebuild
+     - abandoned with the rest of the block, DRAM holds the corrupt entry unless the write reached it, and a later learning job rebuilds it again
+   * - a learning job on a codeword while the learner rebuilds its entry for an earlier job
+     - it waits for the rebuild's write response and then finds the rebuilt entry present, or, after an error response, reads the entry again and may rebuild it again

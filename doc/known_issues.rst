@@ -32,7 +32,7 @@ Design weaknesses
 -----------------
 
 - Only the TLC middle-page 3-bit table was measured by ``make fer``. The hard and 2-bit tables and the other pages follow the rule of the channel model note without a FER run, and none was measured again under the check-node limit of 7.
-- A corrupted defect entry is dropped on every lookup and every learner run abandons it, so its codeword never gets a mask again, and a flipped valid bit makes an entry silently absent (DM9).
+- A flipped valid bit makes a defect entry silently absent, so its codeword has no mask until a learning job with evidence writes a new entry from empty. A corrupt entry is rebuilt only by a successful learning job on its codeword, and until then every mask-step lookup drops it. Two reads that are both hit by a fault on the bus would rebuild a good entry from one job's evidence (DM9, RB1).
 - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked (DM10).
 - The cache's stages judge a slot's live bit on the previous cycle, so a lookup that has just gone stale can still count a hit or a miss, or issue a read, in its last cycle.
 - The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, serves waiting lookups lowest slot first rather than oldest first, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
