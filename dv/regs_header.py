@@ -352,7 +352,7 @@ def parse_model(path, package, problems):
         for name, kind in re.findall(r"addr >= REG_(\w+) && .*? return (KIND_\w+);",
                                      kinds.group(0)):
             model["access"][name] = MODEL_ACCESS[kind]
-    for name, value in re.findall(r"STAT_(\w+)\s*=\s*4'd(\d+)", Path(package).read_text()):
+    for name, value in re.findall(r"STAT_(\w+)\s*=\s*\d+'d(\d+)", Path(package).read_text()):
         model["codes"][("STAT", name)] = int(value)
     return model
 

@@ -41,6 +41,7 @@ module bs_apb_regs (
   localparam logic [15:0] ADDR_MATRIX_COMMIT = 16'h0050;
   localparam logic [15:0] ADDR_MATRIX_STATUS = 16'h0054;
   localparam logic [15:0] ADDR_STAT_CLEAR = 16'h0140;
+  localparam logic [15:0] ADDR_DEFECT_REBUILDS = 16'h0144;  // statistic 16, past the window
   localparam logic [9:0] PAGE_LLR_TABLE = 10'h002;  // paddr[15:6] of 0x080 to 0x0BC
   localparam logic [9:0] PAGE_STAT = 10'h004;  // paddr[15:6] of 0x100 to 0x13C
   localparam logic [3:0] PAGE_MATRIX = 4'h1;  // paddr[15:12] of 0x1000 to 0x19FC
@@ -236,7 +237,8 @@ module bs_apb_regs (
       read_only = 1'b1;
     end else if (!is_matrix) begin
       case (paddr)
-        ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_CPL_HEAD, ADDR_MATRIX_STATUS: read_only = 1'b1;
+        ADDR_ID, ADDR_VERSION, ADDR_STATUS, ADDR_CPL_HEAD, ADDR_MATRIX_STATUS, ADDR_DEFECT_REBUILDS:
+        read_only = 1'b1;
         ADDR_IRQ_STATUS, ADDR_IRQ_ENABLE, ADDR_JOB_KEY, ADDR_JOB_SUBMIT, ADDR_CPL_POP,
         ADDR_MATRIX_COMMIT, ADDR_STAT_CLEAR: ;
         ADDR_DEC_CFG, ADDR_ITER_LIMITS, ADDR_ERASED_THRESHOLD, ADDR_SENSE_TIMEOUT, ADDR_LEARN_CFG,
@@ -389,6 +391,7 @@ module bs_apb_regs (
         ADDR_DEFECT_SIZE: read_value = defect_size_image;
         ADDR_JOB_KEY: read_value = job_key_image;
         ADDR_CPL_HEAD: read_value = cpl_empty ? '0 : cpl_head;
+        ADDR_DEFECT_REBUILDS: read_value = stat_q[STAT_DEFECT_REBUILDS];
         ADDR_MATRIX_STATUS: begin
           read_value[0] = matrix_valid_q;
           read_value[1] = checking;

@@ -185,25 +185,26 @@ package bs_pkg;
   } cfg_t;
 
   // STATISTICS
-  typedef enum logic [3:0] {
-    STAT_JOBS_DONE      = 4'd0,
-    STAT_DECODES        = 4'd1,
-    STAT_DECODE_FAILS   = 4'd2,
-    STAT_CRC_FAILS      = 4'd3,
-    STAT_ITERATIONS     = 4'd4,
-    STAT_STALL_CYCLES   = 4'd5,
-    STAT_ERASED         = 4'd6,
-    STAT_TRUNCATED      = 4'd7,
-    STAT_OVERRUN        = 4'd8,
-    STAT_TIMEOUT        = 4'd9,
-    STAT_TID_DROPS      = 4'd10,
-    STAT_DEFECT_BAD     = 4'd11,
-    STAT_DEFECT_HITS    = 4'd12,
-    STAT_DEFECT_MISSES  = 4'd13,
-    STAT_LEARN_COMMITS  = 4'd14,
-    STAT_LEARN_ERRORS   = 4'd15
+  typedef enum logic [4:0] {
+    STAT_JOBS_DONE      = 5'd0,
+    STAT_DECODES        = 5'd1,
+    STAT_DECODE_FAILS   = 5'd2,
+    STAT_CRC_FAILS      = 5'd3,
+    STAT_ITERATIONS     = 5'd4,
+    STAT_STALL_CYCLES   = 5'd5,
+    STAT_ERASED         = 5'd6,
+    STAT_TRUNCATED      = 5'd7,
+    STAT_OVERRUN        = 5'd8,
+    STAT_TIMEOUT        = 5'd9,
+    STAT_TID_DROPS      = 5'd10,
+    STAT_DEFECT_BAD     = 5'd11,
+    STAT_DEFECT_HITS    = 5'd12,
+    STAT_DEFECT_MISSES  = 5'd13,
+    STAT_LEARN_COMMITS  = 5'd14,
+    STAT_LEARN_ERRORS   = 5'd15,
+    STAT_DEFECT_REBUILDS = 5'd16
   } stat_e;
 
-  localparam int unsigned NUM_STATS = 16;
+  localparam int unsigned NUM_STATS = 17;
 
 endpackage

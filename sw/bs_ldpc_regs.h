@@ -26,6 +26,7 @@
 #define BS_REG_LLR_TABLE(page_type, mode) (0x080u + 16u * (page_type) + 4u * (mode)) /* RW, locked */
 #define BS_REG_STAT(n)          (0x100u + 4u * (n))  /* RO */
 #define BS_REG_STAT_CLEAR       0x140u               /* WO */
+#define BS_REG_DEFECT_REBUILDS  0x144u               /* RO */
 #define BS_REG_MATRIX(e)        (0x1000u + 4u * (e)) /* RW */
 
 /* CONSTANTS */
@@ -36,7 +37,7 @@
 #define BS_MATRIX_ENTRIES       640u
 #define BS_NUM_LAYERS           16u
 #define BS_NUM_COLUMNS          144u
-#define BS_NUM_STATS            16u
+#define BS_NUM_STATS            16u /* statistics in the BS_REG_STAT window */
 
 /* STATUS */
 #define BS_STATUS_MATRIX_VALID     (1u << 0)
@@ -230,5 +231,6 @@
 #define BS_STAT_DEFECT_MISSES  13u
 #define BS_STAT_LEARN_COMMITS  14u
 #define BS_STAT_LEARN_ERRORS   15u
+#define BS_STAT_DEFECT_REBUILDS 16u /* read at BS_REG_DEFECT_REBUILDS */
 
 #endif
