@@ -366,7 +366,7 @@ module bs_apb_regs (
     if (is_llr_table) begin
       read_value = llr_read_value;
     end else if (is_stat) begin
-      read_value = stat_q[stat_index];
+      read_value = stat_q[{1'b0, stat_index}];
     end else begin
       case (paddr)
         ADDR_ID: read_value = ID_VALUE;

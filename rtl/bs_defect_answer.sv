@@ -10,6 +10,7 @@ module bs_defect_answer
     // start
     input  logic                    start,
     input  logic                    start_bad,
+    input  logic                    start_corrupt,   // with start_bad, ENTRY_CORRUPT
     input  logic [      LINE_W-1:0] start_line,
     input  key_t                    start_key,
     output logic                    idle,
@@ -41,6 +42,7 @@ module bs_defect_answer
   state_e                    state_q;
   logic   [    LINE_W-1:0]   line_q;
   key_t                      key_q;
+  logic                      corrupt_q;
   logic   [BEAT_INDEX_W-1:0] issued_q;
   logic   [BEAT_INDEX_W-1:0] received_q;
   logic                      header_present;
@@ -110,15 +112,21 @@ module bs_defect_answer
   // off their enables. They are read only after the unit has left idle.
   always_ff @(posedge clk) begin
     if (state_q == ST_IDLE) begin
-      line_q <= start_line;
-      key_q  <= start_key;
+      line_q    <= start_line;
+      key_q     <= start_key;
+      corrupt_q <= start_corrupt;
     end
   end
 
   // OUTPUTS
   assign answer_valid = rst_n && (state_q == ST_BAD || (state_q == ST_HEADER && read_valid));
-  assign answer_outcome = state_q == ST_BAD ? ENTRY_BAD : header_present ? ENTRY_PRESENT :
-      ENTRY_ABSENT;
+  always_comb begin
+    if (state_q == ST_BAD) begin
+      answer_outcome = corrupt_q ? ENTRY_CORRUPT : ENTRY_BAD;
+    end else begin
+      answer_outcome = header_present ? ENTRY_PRESENT : ENTRY_ABSENT;
+    end
+  end
   assign beat_valid = rst_n && state_q == ST_BEATS && read_valid;
   assign beat_index = received_q;
   assign beat_data = read_data;

@@ -19,6 +19,7 @@ module bs_defect_cache
   localparam logic [1:0] SOURCE_SCHED = 2'd0;
   localparam logic [1:0] SOURCE_PREFETCH = 2'd1;
   localparam logic [1:0] SOURCE_LEARN = 2'd2;
+  localparam logic [1:0] SOURCE_LEARN_AGAIN = 2'd3;
 
   // ADDRESS STAGE
   // The learner goes first. The table address is formed on the way to the tag stage.
@@ -93,7 +94,7 @@ module bs_defect_cache
       address_index_q <= HASH_W'(entry_addr('0, cfg.defect_size_log2, taken_key));
     end
     if (take_learn) begin
-      address_source_q <= SOURCE_LEARN;
+      address_source_q <= learn.lookup_again ? SOURCE_LEARN_AGAIN : SOURCE_LEARN;
       address_tid_q <= '0;
     end else if (take_sched) begin
       address_source_q <= lookup.lookup_prefetch ? SOURCE_PREFETCH : SOURCE_SCHED;
@@ -139,6 +140,7 @@ module bs_defect_cache
   logic                     fill_done;
   logic        [MSHR_W-1:0] fill_done_mshr;
   logic                     fill_done_bad;
+  logic                     fill_done_corrupt;
   logic        [LINE_W-1:0] fill_done_line;
   logic                     expander_idle;
   logic                     expander_pin;
@@ -153,6 +155,7 @@ module bs_defect_cache
   logic        [LINE_W-1:0] answer_pin_line;
   logic                     answer_start;
   logic                     answer_bad;
+  logic                     answer_corrupt;
   logic        [LINE_W-1:0] answer_line;
   key_t                     answer_key;
   logic                     commit_start;
@@ -185,6 +188,7 @@ module bs_defect_cache
       .fill_done        (fill_done),
       .fill_done_mshr   (fill_done_mshr),
       .fill_done_bad    (fill_done_bad),
+      .fill_done_corrupt(fill_done_corrupt),
       .fill_done_line   (fill_done_line),
       .expander_idle    (expander_idle),
       .expander_pin     (expander_pin),
@@ -199,6 +203,7 @@ module bs_defect_cache
       .answer_pin_line  (answer_pin_line),
       .answer_start     (answer_start),
       .answer_bad       (answer_bad),
+      .answer_corrupt   (answer_corrupt),
       .answer_line      (answer_line),
       .answer_key       (answer_key),
       .abandon          (learn.abandon),
@@ -338,6 +343,7 @@ module bs_defect_cache
       .done       (fill_done),
       .done_mshr  (fill_done_mshr),
       .done_bad   (fill_done_bad),
+      .done_corrupt(fill_done_corrupt),
       .done_line  (fill_done_line)
   );
 
@@ -396,6 +402,7 @@ module bs_defect_cache
       .rst_n         (rst_n),
       .start         (answer_start),
       .start_bad     (answer_bad),
+      .start_corrupt (answer_corrupt),
       .start_line    (answer_line),
       .start_key     (answer_key),
       .idle          (answer_idle),

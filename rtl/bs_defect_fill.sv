@@ -32,6 +32,7 @@ module bs_defect_fill
     output logic                          done,
     output logic [            MSHR_W-1:0] done_mshr,
     output logic                          done_bad,
+    output logic                          done_corrupt,  // dropped by its checks, every beat OKAY
     output logic [            LINE_W-1:0] done_line
 );
 
@@ -47,6 +48,7 @@ module bs_defect_fill
   logic        [NUM_MSHRS-1:0][      LINE_W-1:0] line_q;
   logic        [NUM_MSHRS-1:0][BEAT_INDEX_W-1:0] beat_q;  // beats accepted
   logic        [NUM_MSHRS-1:0]                   bad_q;
+  logic        [NUM_MSHRS-1:0]                   error_q;  // a beat not OKAY or RLAST misplaced
   logic        [NUM_MSHRS-1:0]                   header_valid_q;
   logic        [NUM_MSHRS-1:0][SLOT_COUNT_W-1:0] count_q;
   logic        [NUM_MSHRS-1:0][  POSITION_W-1:0] last_position_q;
@@ -209,6 +211,7 @@ module bs_defect_fill
   logic              done_q;
   logic [MSHR_W-1:0] done_mshr_q;
   logic              done_bad_q;
+  logic              done_corrupt_q;
   logic [LINE_W-1:0] done_line_q;
 
   assign check_bad = bad_q[check_mshr_q] ||
@@ -231,6 +234,7 @@ module bs_defect_fill
     if (check_q) begin
       done_mshr_q <= check_mshr_q;
       done_bad_q  <= check_bad;
+      done_corrupt_q <= check_bad && !error_q[check_mshr_q];
       done_line_q <= line_q[check_mshr_q];
     end
   end
@@ -238,6 +242,7 @@ module bs_defect_fill
   assign done = done_q;
   assign done_mshr = done_mshr_q;
   assign done_bad = done_bad_q;
+  assign done_corrupt = done_corrupt_q;
   assign done_line = done_line_q;
 
   // UNUSED FIELDS
@@ -301,9 +306,10 @@ module bs_defect_fill
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
-        beat_q[mshr] <= '0;
-        bad_q[mshr]  <= 1'b0;
-        crc_q[mshr]  <= CRC16_INITIAL;
+        beat_q[mshr]  <= '0;
+        bad_q[mshr]   <= 1'b0;
+        error_q[mshr] <= 1'b0;
+        crc_q[mshr]   <= CRC16_INITIAL;
       end
     end else begin
       if (own_beat) begin
@@ -313,13 +319,17 @@ module bs_defect_fill
                         (r_beat_q != '0 && header_valid_q[r_mshr_q] && slots_bad))) begin
         bad_q[r_mshr_q] <= 1'b1;
       end
+      if (r_valid_q && r_error_q) begin
+        error_q[r_mshr_q] <= 1'b1;
+      end
       if (term_valid_q) begin
         crc_q[term_mshr_q] <= state_term ^ data_term_q;
       end
       if (done_q) begin
-        beat_q[done_mshr_q] <= '0;
-        bad_q[done_mshr_q]  <= 1'b0;
-        crc_q[done_mshr_q]  <= CRC16_INITIAL;
+        beat_q[done_mshr_q]  <= '0;
+        bad_q[done_mshr_q]   <= 1'b0;
+        error_q[done_mshr_q] <= 1'b0;
+        crc_q[done_mshr_q]   <= CRC16_INITIAL;
       end
     end
   end

@@ -85,7 +85,8 @@ package bs_defect_pkg;
   typedef enum logic [1:0] {
     ENTRY_ABSENT  = 2'd0,  // header invalid or holds another key
     ENTRY_PRESENT = 2'd1,
-    ENTRY_BAD     = 2'd2
+    ENTRY_BAD     = 2'd2,  // a read beat was not OKAY
+    ENTRY_CORRUPT = 2'd3   // every beat OKAY, the entry failed its checks
   } entry_outcome_e;
 
   // CRC-16 UPDATE

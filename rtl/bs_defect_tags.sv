@@ -24,6 +24,7 @@ module bs_defect_tags
     input  logic                     fill_done,
     input  logic [       MSHR_W-1:0] fill_done_mshr,
     input  logic                     fill_done_bad,
+    input  logic                     fill_done_corrupt,
     input  logic [       LINE_W-1:0] fill_done_line,
     // mask expander
     input  logic                     expander_idle,
@@ -40,6 +41,7 @@ module bs_defect_tags
     input  logic [       LINE_W-1:0] answer_pin_line,
     output logic                     answer_start,
     output logic                     answer_bad,         // report ENTRY_BAD without a read
+    output logic                     answer_corrupt,     // as ENTRY_CORRUPT
     output logic [       LINE_W-1:0] answer_line,
     output key_t                     answer_key,
     // learner hold and commit
@@ -60,7 +62,7 @@ module bs_defect_tags
 );
 
   localparam logic [1:0] SOURCE_PREFETCH = 2'd1;
-  localparam logic [1:0] SOURCE_LEARN = 2'd2;
+  localparam logic [1:0] SOURCE_LEARN_AGAIN = 2'd3;
   localparam int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS;
   localparam int unsigned NUM_CLIENTS = NUM_SLOTS + 1;  // the slots, then the learner
   localparam int unsigned CLIENT_LEARN = NUM_SLOTS;
@@ -69,7 +71,8 @@ module bs_defect_tags
   typedef enum logic [1:0] {
     LINE_INVALID,
     LINE_FILLING,
-    LINE_VALID
+    LINE_VALID,
+    LINE_REBUILD  // corrupt entry held by the learner until its rebuild is written
   } line_state_e;
 
   typedef logic [LINE_TAG_W-1:0] line_tag_t;
@@ -140,6 +143,8 @@ module bs_defect_tags
   logic        [NUM_CLIENTS-1:0][LINE_W-1:0]  join_line_q;
   key_t        [NUM_CLIENTS-1:0]              join_key_q;
   tid_t        [NUM_CLIENTS-1:0]              join_tid_q;
+  logic                                       learn_again_q;    // the learner's second fetch
+  logic                                       learn_corrupt_q;  // its fill failed its checks
 
   // LIVENESS
   // A scheduler lookup is dropped wherever it waits once its slot is no longer live.
@@ -212,6 +217,15 @@ module bs_defect_tags
   assign refill_room = !(&mshr_valid_q);
   assign hold_addr = {line_tag_view[hold_line_q], hold_line_q[LINE_W-1:WAY_W]};
 
+  // REBUILD LINE
+  // A corrupt fill that the learner's second fetch waits on keeps its line for the rebuild. The
+  // owner test uses only flops, so it sits beside the set select of the fill end.
+  logic fill_rebuild;
+
+  assign fill_rebuild = fill_done && fill_done_corrupt && learn_again_q && join_q[CLIENT_LEARN] &&
+      !join_ready_q[CLIENT_LEARN] && !join_write_q[CLIENT_LEARN] &&
+      join_mshr_q[CLIENT_LEARN] == fill_done_mshr;
+
   // EVENTS OF THIS CYCLE
   // Decisions are made on the state as this cycle's events leave it.
   line_state_e [NUM_LINES-1:0]              line_state_event;
@@ -224,10 +238,12 @@ module bs_defect_tags
     mshr_valid_event = mshr_valid_q;
     if (fill_done) begin
       mshr_valid_event[fill_done_mshr] = 1'b0;
-      line_state_event[fill_done_line] = fill_done_bad ? LINE_INVALID : LINE_VALID;
+      line_state_event[fill_done_line] = !fill_done_bad ? LINE_VALID :
+          fill_rebuild ? LINE_REBUILD : LINE_INVALID;
     end
-    if (commit_done && commit_error) begin
-      line_state_event[hold_line_q] = refill ? LINE_FILLING : LINE_INVALID;
+    if (commit_done) begin
+      line_state_event[hold_line_q] = !commit_error ? LINE_VALID : refill ? LINE_FILLING :
+          LINE_INVALID;
     end
     hold_event = hold_q && !abandon && !commit_done;
     committing = (commit_busy && !commit_done) || commit_start;
@@ -239,6 +255,8 @@ module bs_defect_tags
   logic [CACHE_WAYS-1:0] way_match;
   logic [NUM_MSHRS-1:0] mshr_match;
   logic             line_hit;
+  logic             rebuild_hit;
+  logic [CACHE_WAYS-1:0] rebuild_match;
   logic [WAY_W-1:0] hit_way;
   logic             fill_hit;
   logic [MSHR_W-1:0] fill_mshr;
@@ -270,10 +288,10 @@ module bs_defect_tags
       end
       if (fill_done && stage_set_hot_q[fill_done_line[LINE_W-1:WAY_W]] &&
           fill_done_line[WAY_W-1:0] == WAY_W'(way)) begin
-        way_state[way] = fill_done_bad ? LINE_INVALID : LINE_VALID;
+        way_state[way] = !fill_done_bad ? LINE_VALID : fill_rebuild ? LINE_REBUILD : LINE_INVALID;
       end
-      if (commit_done && commit_error && hold_way_q[way]) begin
-        way_state[way] = refill ? LINE_FILLING : LINE_INVALID;
+      if (commit_done && hold_way_q[way]) begin
+        way_state[way] = !commit_error ? LINE_VALID : refill ? LINE_FILLING : LINE_INVALID;
       end
 
       tag_match[way] = stage_tag_match[way];
@@ -317,7 +335,7 @@ module bs_defect_tags
     end
 
     for (int way = 0; way < CACHE_WAYS; way++) begin
-      way_pinned[way] = way_state[way] == LINE_FILLING ||
+      way_pinned[way] = way_state[way] == LINE_FILLING || way_state[way] == LINE_REBUILD ||
           (fill_done && !fill_done_bad && fill_owned &&
            on_way(stage_set_hot_q, fill_done_line, WAY_W'(way))) ||
           (expander_pin && on_way(stage_set_hot_q, expander_pin_line, WAY_W'(way))) ||
@@ -332,12 +350,19 @@ module bs_defect_tags
 
   always_comb begin
     line_hit = 1'b0;
+    rebuild_hit = 1'b0;
     hit_way  = '0;
     for (int way = 0; way < CACHE_WAYS; way++) begin
       way_match[way] = way_state[way] == LINE_VALID && tag_match[way];
+      rebuild_match[way] = way_state[way] == LINE_REBUILD && tag_match[way];
       if (way_match[way]) begin
         line_hit = 1'b1;
-        hit_way  = WAY_W'(way);
+      end
+      if (rebuild_match[way]) begin
+        rebuild_hit = 1'b1;
+      end
+      if (way_match[way] || rebuild_match[way]) begin
+        hit_way = WAY_W'(way);
       end
     end
     fill_hit  = 1'b0;
@@ -424,7 +449,7 @@ module bs_defect_tags
   logic [CLIENT_W-1:0] stage_client;
 
   assign is_prefetch = stage_source_q == SOURCE_PREFETCH;
-  assign is_learn = stage_source_q == SOURCE_LEARN;
+  assign is_learn = stage_source_q[1];  // SOURCE_LEARN or SOURCE_LEARN_AGAIN
   assign stage_stale = !is_prefetch && !is_learn && !is_live(stage_tid_q, slot_live, slot_gen);
   assign reader_free = is_learn ? answer_free : expander_free;
   assign can_allocate = victim_found && mshr_free && !refill && !response_error;
@@ -447,7 +472,7 @@ module bs_defect_tags
     end else if (is_prefetch) begin
       // A prefetch never waits: it hits, allocates or is dropped.
       leave = 1'b1;
-      if (line_hit) begin
+      if (line_hit || rebuild_hit) begin
         touch = 1'b1;
       end else if (!fill_hit && can_allocate) begin
         allocate = 1'b1;
@@ -457,6 +482,12 @@ module bs_defect_tags
     end else if (fill_hit) begin
       park  = 1'b1;
       leave = 1'b1;
+    end else if (rebuild_hit) begin
+      // The rebuild is a write-back that has not started yet.
+      park = 1'b1;
+      park_write = 1'b1;
+      leave = 1'b1;
+      touch = 1'b1;
     end else if (line_hit) begin
       if (committing && hold_line_q == hit_line) begin
         park = 1'b1;
@@ -513,12 +544,14 @@ module bs_defect_tags
 
     answer_start = join_to_answer || (start && is_learn);
     answer_bad = 1'b0;
+    answer_corrupt = 1'b0;
     answer_line = hit_line;
     answer_key = stage_key_q;
     if (join_to_answer) begin
-      answer_bad  = join_bad_q[CLIENT_LEARN];
-      answer_line = join_line_q[CLIENT_LEARN];
-      answer_key  = join_key_q[CLIENT_LEARN];
+      answer_bad     = join_bad_q[CLIENT_LEARN];
+      answer_corrupt = learn_corrupt_q;
+      answer_line    = join_line_q[CLIENT_LEARN];
+      answer_key     = join_key_q[CLIENT_LEARN];
     end
   end
 
@@ -529,7 +562,8 @@ module bs_defect_tags
 
   // Dropped prefetches and stale lookups count nowhere.
   assign count_miss = allocate || refill;
-  assign count_hit = leave && !allocate && !stage_stale && (!is_prefetch || line_hit || fill_hit);
+  assign count_hit = leave && !allocate && !stage_stale &&
+      (!is_prefetch || line_hit || fill_hit || rebuild_hit);
 
   // STAGE UPDATE
   always_ff @(posedge clk) begin
@@ -642,6 +676,9 @@ module bs_defect_tags
           join_ready_q[client] <= 1'b1;
           join_bad_q[client]   <= fill_done_bad;
           join_line_q[client]  <= fill_done_line;
+          if (client == CLIENT_LEARN) begin
+            learn_corrupt_q <= fill_done_corrupt;
+          end
         end
         if (join_write_q[client] && commit_done && !commit_error) begin
           join_ready_q[client] <= 1'b1;
@@ -666,6 +703,9 @@ module bs_defect_tags
       join_line_q[stage_client] <= hit_line;
       join_key_q[stage_client] <= stage_key_q;
       join_tid_q[stage_client] <= stage_tid_q;
+      if (is_learn) begin
+        learn_again_q <= stage_source_q == SOURCE_LEARN_AGAIN;
+      end
     end
   end
 
@@ -686,8 +726,9 @@ module bs_defect_tags
         mshr_valid_q[free_mshr] <= 1'b1;
       end
 
-      // A dropped entry leaves nothing to protect, so a bad answer holds no line.
-      if (answer_start && !answer_bad) begin
+      // A dropped entry leaves nothing to protect, so a bad answer holds no line. A corrupt answer
+      // to the second fetch holds the rebuild line its fill left.
+      if (answer_start && (!answer_bad || (answer_corrupt && learn_again_q))) begin
         hold_q <= 1'b1;
       end
     end

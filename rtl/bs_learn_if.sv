@@ -8,6 +8,7 @@ interface bs_learn_if;
   logic                        lookup_valid;
   logic                        lookup_ready;
   key_t                        lookup_key;
+  logic                        lookup_again;  // second fetch after a corrupt answer
 
   // ANSWER
   logic                        answer_valid;  // one cycle, never held off
@@ -30,6 +31,7 @@ interface bs_learn_if;
   modport learner(
       output lookup_valid,
       output lookup_key,
+      output lookup_again,
       input lookup_ready,
       input answer_valid,
       input answer_outcome,
@@ -47,6 +49,7 @@ interface bs_learn_if;
   modport cache(
       input lookup_valid,
       input lookup_key,
+      input lookup_again,
       output lookup_ready,
       output answer_valid,
       output answer_outcome,

@@ -8,7 +8,7 @@ module bs_stuck_learner
     bs_learn_job_if.learner      job,
     bs_learn_if.learner          entry,
     bs_slot_if.client            slot,
-    output logic [NUM_STATS-1:0] stat_event    // one-cycle pulses at STAT_LEARN_COMMITS (OKAY response) and STAT_LEARN_ERRORS, zero elsewhere
+    output logic [NUM_STATS-1:0] stat_event    // one-cycle pulses at STAT_LEARN_COMMITS (OKAY response), STAT_LEARN_ERRORS and STAT_DEFECT_REBUILDS, zero elsewhere
 );
 
   import bs_defect_pkg::*;
@@ -54,6 +54,8 @@ module bs_stuck_learner
   logic              [BEAT_INDEX_W-1:0] beat_q;
   logic                                 committed_q;
   logic                                 learned_q;
+  logic                                 again_q;  // second fetch after a corrupt answer
+  logic                                 rebuild_q;  // corrupt twice, written afresh
 
   logic                                 start;
   logic                                 capture;
@@ -182,6 +184,8 @@ module bs_stuck_learner
       merge_start_q  <= 1'b0;
       committed_q    <= 1'b0;
       learned_q      <= 1'b0;
+      again_q        <= 1'b0;
+      rebuild_q      <= 1'b0;
     end else begin
       scan_start_q   <= 1'b0;
       select_start_q <= 1'b0;
@@ -192,6 +196,8 @@ module bs_stuck_learner
             state_q     <= ST_LOOKUP;
             committed_q <= 1'b0;
             learned_q   <= 1'b0;
+            again_q     <= 1'b0;
+            rebuild_q   <= 1'b0;
           end
         end
         ST_LOOKUP: begin
@@ -206,6 +212,18 @@ module bs_stuck_learner
               ENTRY_ABSENT: begin
                 state_q      <= ST_SCAN;
                 scan_start_q <= 1'b1;
+              end
+              // A corrupt entry is read once more, because one bad read of a good copy must not
+              // overwrite it. Corrupt again, it is built afresh from this job alone.
+              ENTRY_CORRUPT: begin
+                if (again_q) begin
+                  state_q      <= ST_SCAN;
+                  scan_start_q <= 1'b1;
+                  rebuild_q    <= 1'b1;
+                end else begin
+                  state_q <= ST_LOOKUP;
+                  again_q <= 1'b1;
+                end
               end
               default: state_q <= ST_ABANDON;
             endcase
@@ -223,7 +241,7 @@ module bs_stuck_learner
         end
         ST_SCAN: begin
           if (!scan_start_q && !scan_busy) begin
-            if (!present_q && new_count == '0) begin
+            if (!present_q && !rebuild_q && new_count == '0) begin
               state_q <= ST_ABANDON;
             end else if (32'(total) > ENTRY_SLOTS) begin
               state_q        <= ST_SELECT;
@@ -280,6 +298,7 @@ module bs_stuck_learner
   // LOOKUP AND ABANDON
   assign entry.lookup_valid = state_q == ST_LOOKUP;
   assign entry.lookup_key = key_q;
+  assign entry.lookup_again = again_q;
   assign entry.abandon = state_q == ST_ABANDON;
 
   // SCAN
@@ -434,6 +453,8 @@ module bs_stuck_learner
     stat_event = '0;
     stat_event[STAT_LEARN_COMMITS] = state_q == ST_DONE && committed_q && learned_q;
     stat_event[STAT_LEARN_ERRORS] = state_q == ST_DONE && committed_q && !learned_q;
+    stat_event[STAT_DEFECT_REBUILDS] = state_q == ST_ANSWER && entry.answer_valid &&
+        entry.answer_outcome == ENTRY_CORRUPT && again_q;
   end
 
   // UNUSED

@@ -679,6 +679,7 @@ module tb_cache;
     lookup_if.slot_gen = '0;
     learn_if.lookup_valid = 1'b0;
     learn_if.lookup_key = '0;
+    learn_if.lookup_again = 1'b0;
     learn_if.commit_valid = 1'b0;
     learn_if.commit_data = '0;
     learn_if.commit_last = 1'b0;

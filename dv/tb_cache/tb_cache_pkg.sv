@@ -106,9 +106,10 @@ package tb_cache_pkg;
     return 1'b0;
   endfunction
 
+  // A read error gives ENTRY_BAD instead, which the table alone cannot show.
   function automatic entry_outcome_e entry_outcome(entry_t entry, int unsigned key);
     /*verilator no_inline_task*/
-    if (entry_bad(entry)) return ENTRY_BAD;
+    if (entry_bad(entry)) return ENTRY_CORRUPT;
     if (entry[0][31] && entry[0][29:0] == key[29:0]) return ENTRY_PRESENT;
     return ENTRY_ABSENT;
   endfunction
@@ -137,7 +138,7 @@ package tb_cache_pkg;
     case (entry_outcome(
         entry, key
     ))
-      ENTRY_BAD: return MASK_BAD;
+      ENTRY_BAD, ENTRY_CORRUPT: return MASK_BAD;
       ENTRY_ABSENT: return MASK_NONE;
       default: begin
         expected_plane(entry, threshold, plane, any_promoted);

@@ -231,7 +231,7 @@ task automatic test_corrupt();
   wait_results();
   bad++;
   learn_lookup(keys[1], outcome, beats);
-  if (outcome != ENTRY_BAD) fail("learner lookup of a bad entry not bad");
+  if (outcome != ENTRY_CORRUPT) fail("learner lookup of a bad entry not corrupt");
   learn_abandon();
   bad++;
   check_statistics(0, bad, 1);
@@ -822,7 +822,7 @@ task automatic test_random();
         bit error;
         learn_lookup(key, outcome, beats);
         learner++;
-        if (outcome == ENTRY_BAD || $urandom_range(0, 3) == 0) begin
+        if (outcome inside {ENTRY_BAD, ENTRY_CORRUPT} || $urandom_range(0, 3) == 0) begin
           learn_abandon();
         end else begin
           entry_t next = present_entry(key, $urandom_range(1, 64));
