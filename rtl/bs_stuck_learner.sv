@@ -453,8 +453,7 @@ module bs_stuck_learner
     stat_event = '0;
     stat_event[STAT_LEARN_COMMITS] = state_q == ST_DONE && committed_q && learned_q;
     stat_event[STAT_LEARN_ERRORS] = state_q == ST_DONE && committed_q && !learned_q;
-    stat_event[STAT_DEFECT_REBUILDS] = state_q == ST_ANSWER && entry.answer_valid &&
-        entry.answer_outcome == ENTRY_CORRUPT && again_q;
+    stat_event[STAT_DEFECT_REBUILDS] = scan_start_q && rebuild_q;
   end
 
   // UNUSED
