@@ -57,6 +57,7 @@ module bs_defect_cache_checker
     input logic                                     learn_lookup_valid,
     input logic                                     learn_lookup_ready,
     input key_t                                     learn_lookup_key,
+    input logic                                     learn_lookup_again,
     input logic                                     answer_valid,
     input entry_outcome_e                           answer_outcome,
     input logic                                     beat_valid,
@@ -86,12 +87,17 @@ module bs_defect_cache_checker
     input entry_addr_t [    NUM_MSHRS-1:0]          mshr_addr,
     input logic                                     fill_done,
     input logic                                     fill_done_bad,
+    input logic                                     fill_done_corrupt,
+    input logic                                     fill_rebuild,     // the fill leaves a rebuild line
     input logic [              MSHR_W-1:0]          fill_done_mshr,
     input logic [              LINE_W-1:0]          fill_done_line,
     input logic                                     expander_pin,
     input logic [              LINE_W-1:0]          expander_pin_line,
     input logic                                     answer_pin,
     input logic [              LINE_W-1:0]          answer_pin_line,
+    input logic                                     answer_start,
+    input logic                                     answer_bad,
+    input logic [              LINE_W-1:0]          answer_line,
     input logic                                     alloc_valid,
     input logic [              LINE_W-1:0]          alloc_line,
     input logic                                     alloc_refill,     // re-read of the held line
@@ -415,14 +421,17 @@ module bs_defect_cache_checker
   // MISS-STATUS REGISTERS AND LINES
   localparam logic [1:0] LINE_FILLING = 2'd1;
   localparam logic [1:0] LINE_VALID = 2'd2;
+  localparam logic [1:0] LINE_REBUILD = 2'd3;
 
   logic [NUM_LINES-1:0] line_valid;
   logic [NUM_LINES-1:0] line_filling;
+  logic [NUM_LINES-1:0] line_rebuild;
 
   always_comb begin
     for (int line = 0; line < NUM_LINES; line++) begin
       line_valid[line]   = line_state[line] == LINE_VALID;
       line_filling[line] = line_state[line] == LINE_FILLING;
+      line_rebuild[line] = line_state[line] == LINE_REBUILD;
     end
   end
 
@@ -444,8 +453,7 @@ module bs_defect_cache_checker
       if (other[LINE_W-1:WAY_W] == line[LINE_W-1:WAY_W]) begin : g_same_set
         line_unique :
         assert property (@(posedge clk) disable iff (!rst_n)
-            (line_valid[line] || line_filling[line]) && (line_valid[other] || line_filling[other])
-            |-> line_tag[line] != line_tag[other])
+            line_state[line] != '0 && line_state[other] != '0 |-> line_tag[line] != line_tag[other])
         else $error("address in lines %0d and %0d", line, other);
       end
     end
@@ -453,9 +461,84 @@ module bs_defect_cache_checker
     for (genvar mshr = 0; mshr < NUM_MSHRS; mshr++) begin : g_mshr
       line_not_in_flight :
       assert property (@(posedge clk) disable iff (!rst_n)
-          line_valid[line] && mshr_valid[mshr] |-> line_addr != mshr_addr[mshr])
+          (line_valid[line] || line_rebuild[line]) && mshr_valid[mshr] |->
+          line_addr != mshr_addr[mshr])
       else $error("address of valid line %0d also in register %0d", line, mshr);
     end
+  end
+
+  // REBUILD LINE
+  // A rebuild line comes only from a fill whose every beat was OKAY and whose entry failed its
+  // checks, while the learner's second fetch waited on it. It is never read for a mask or an
+  // answer, never replaced and never abandoned, and it leaves only at the write response.
+  localparam int unsigned LEARN_CLIENT = NUM_SLOTS;
+
+  logic [NUM_MSHRS-1:0] error_beat_q;  // a beat of the register's burst was not OKAY
+  logic                 learn_again_q;  // the learner's lookup in the cache is a second fetch
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      error_beat_q  <= '0;
+      learn_again_q <= 1'b0;
+    end else begin
+      if (arvalid && arready && 32'(arid) < NUM_MSHRS) begin
+        error_beat_q[MSHR_W'(arid)] <= 1'b0;
+      end
+      if (rvalid && rready && rresp != AXI_RESP_OKAY && 32'(rid) < NUM_MSHRS) begin
+        error_beat_q[MSHR_W'(rid)] <= 1'b1;
+      end
+      if (learn_lookup_valid && learn_lookup_ready) begin
+        learn_again_q <= learn_lookup_again;
+      end
+    end
+  end
+
+  corrupt_only_okay :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_done && fill_done_corrupt |-> fill_done_bad && !error_beat_q[fill_done_mshr])
+  else $error("fill of register %0d reported corrupt after an error beat", fill_done_mshr);
+
+  rebuild_after_second_corrupt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_rebuild |-> fill_done && fill_done_corrupt && learn_again_q &&
+      join_valid[LEARN_CLIENT] && !join_write[LEARN_CLIENT] && !join_ready[LEARN_CLIENT] &&
+      join_mshr[LEARN_CLIENT] == fill_done_mshr)
+  else $error("rebuild line without a corrupt second fetch of the learner");
+
+  rebuild_from_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_done && fill_done_corrupt && learn_again_q && join_valid[LEARN_CLIENT] &&
+      !join_write[LEARN_CLIENT] && !join_ready[LEARN_CLIENT] &&
+      join_mshr[LEARN_CLIENT] == fill_done_mshr |-> fill_rebuild)
+  else $error("corrupt second fetch of the learner left no rebuild line");
+
+  expander_not_corrupt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      expander_start && !expander_bad |-> !line_rebuild[expander_line] &&
+      !(fill_done && fill_done_bad && fill_done_line == expander_line))
+  else $error("expander started on the corrupt line %0d", expander_line);
+
+  answer_not_corrupt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      answer_start && !answer_bad |-> !line_rebuild[answer_line] &&
+      !(fill_done && fill_done_bad && fill_done_line == answer_line))
+  else $error("answer stream started on the corrupt line %0d", answer_line);
+
+  rebuild_not_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon && hold |-> !line_rebuild[hold_line])
+  else $error("rebuild line %0d abandoned", hold_line);
+
+  for (genvar line = 0; line < NUM_LINES; line++) begin : g_rebuild
+    rebuild_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_rebuild[line] && hold |-> hold_line == LINE_W'(line))
+    else $error("rebuild line %0d while the learner holds line %0d", line, hold_line);
+
+    rebuild_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        line_rebuild[line] && !(commit_done && hold_line == LINE_W'(line)) |=>
+        !rst_n || line_rebuild[line])
+    else $error("rebuild line %0d left before its write response", line);
   end
 
   // A replaced line is not filling, unless its fill ends in this cycle, and no reader holds it.
@@ -464,6 +547,7 @@ module bs_defect_cache_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       alloc_valid && !alloc_refill |->
       (!line_filling[alloc_line] || (fill_done && fill_done_line == alloc_line)) &&
+      !line_rebuild[alloc_line] &&
       !(expander_pin && expander_pin_line == alloc_line) &&
       !(answer_pin && answer_pin_line == alloc_line))
   else $error("pinned line %0d replaced", alloc_line);

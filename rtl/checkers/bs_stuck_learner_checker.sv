@@ -17,6 +17,7 @@ module bs_stuck_learner_checker
     input logic                    lookup_valid,
     input logic                    lookup_ready,
     input key_t                    lookup_key,
+    input logic                    lookup_again,
     input logic                    answer_valid,
     input entry_outcome_e          answer_outcome,
     input logic                    beat_valid,
@@ -29,6 +30,7 @@ module bs_stuck_learner_checker
     input logic                    abandon,
     input logic                    stat_commit,
     input logic                    stat_error,
+    input logic                    stat_rebuild,
     input logic                    slot_en,
     input logic                    slot_we,
     input logic [      SLOT_W-1:0] slot_slot,
@@ -68,6 +70,8 @@ module bs_stuck_learner_checker
   logic   bad_q;
   logic   learned_q;
   logic   committed_q;
+  logic   second_q;   // the first answer was corrupt
+  logic   rebuild_q;  // the second was corrupt too
   logic   [BEAT_INDEX_W:0] beats_in_q;
   logic   [BEAT_INDEX_W:0] beats_out_q;
 
@@ -125,6 +129,8 @@ module bs_stuck_learner_checker
       bad_q       <= 1'b0;
       learned_q   <= 1'b0;
       committed_q <= 1'b0;
+      second_q    <= 1'b0;
+      rebuild_q   <= 1'b0;
       beats_in_q  <= '0;
       beats_out_q <= '0;
     end else begin
@@ -134,6 +140,8 @@ module bs_stuck_learner_checker
             phase_q     <= PH_LOOKUP;
             learned_q   <= 1'b0;
             committed_q <= 1'b0;
+            second_q    <= 1'b0;
+            rebuild_q   <= 1'b0;
             beats_in_q  <= '0;
             beats_out_q <= '0;
           end
@@ -146,6 +154,14 @@ module bs_stuck_learner_checker
             phase_q   <= PH_ENTRY;
             present_q <= answer_outcome == ENTRY_PRESENT;
             bad_q     <= answer_outcome == ENTRY_BAD;
+            if (answer_outcome == ENTRY_CORRUPT) begin
+              if (second_q) begin
+                rebuild_q <= 1'b1;
+              end else begin
+                phase_q  <= PH_LOOKUP;
+                second_q <= 1'b1;
+              end
+            end
           end
         end
         PH_ENTRY, PH_COMMIT: begin
@@ -208,6 +224,30 @@ module bs_stuck_learner_checker
   assert property (@(posedge clk) disable iff (!rst_n)
       abandon |-> phase_q == PH_ENTRY && !commit_valid)
   else $error("abandon outside its step");
+
+  // REBUILD
+  // A corrupt answer is fetched once more, and only a second corrupt answer starts a rebuild, which
+  // is always written.
+  second_fetch_marked :
+  assert property (@(posedge clk) disable iff (!rst_n) lookup_valid |-> lookup_again == second_q)
+  else
+    $error(
+        "lookup marked as a second fetch %b after %0d corrupt answers",
+        $sampled(
+            lookup_again
+        ),
+        $sampled(
+            second_q
+        )
+    );
+
+  rebuild_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) stat_rebuild == (rebuild_q && scan_start))
+  else $error("DEFECT_REBUILDS pulse out of step");
+
+  rebuild_not_abandoned :
+  assert property (@(posedge clk) disable iff (!rst_n) abandon |-> !rebuild_q)
+  else $error("rebuild abandoned");
 
   response_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) commit_done |-> phase_q == PH_RESPONSE)
@@ -446,14 +486,17 @@ module bs_stuck_learner_checker
       commit_beat && beats_out_q != '0 |-> slots_ascending && slots_clear)
   else $error("slot beat %0d out of order or not clear", $sampled(beats_out_q));
 
+  // Nothing of the corrupt entry is used, so the rebuilt header starts from the empty entry.
+  rebuilt_header :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      commit_beat && beats_out_q == '0 && rebuild_q |->
+      header.overflow == '0 && 32'(header.next_column) == 1)
+  else $error("rebuilt header %h does not start from an empty entry", $sampled(commit_data));
+
   crc_correct :
   assert property (@(posedge clk) disable iff (!rst_n)
       commit_beat && commit_last |-> crc_next == header_crc_q)
   else $error("committed CRC-16 %h, computed %h", $sampled(header_crc_q), $sampled(crc_next));
 
-  // The overflow count depends on the old entry, which the testbench's model checks.
-  logic unused_fields;
-
-  assign unused_fields = ^header.overflow;
 
 endmodule
