@@ -129,6 +129,7 @@ module tb_cache;
     int unsigned   slot;
     int unsigned   key;
     bit            has_also;  // the outcome may also come from this entry
+    bit            only_also;  // the outcome comes from that entry alone
     entry_t        also;
     bit            bad_allowed;
     bit            exact;  // only exact_outcome, no plane check
@@ -197,6 +198,36 @@ module tb_cache;
     queue_request(request);
   endtask
 
+  // A lookup answered from the entry given, which DRAM does not hold yet.
+  function automatic request_t request_of(int unsigned slot, int unsigned key, entry_t entry);
+    return
+    '{
+        slot: slot,
+        key: key,
+        has_also: 1'b1,
+        only_also: 1'b1,
+        also: entry,
+        exact_outcome: MASK_NONE,
+        default: '0
+    }
+    ;
+  endfunction
+
+  task automatic lookup_of(int unsigned slot, int unsigned key, entry_t entry);
+    queue_request(request_of(slot, key, entry));
+  endtask
+
+  function automatic void post_lookup_of(int unsigned slot, int unsigned key, entry_t entry);
+    post(request_of(slot, key, entry));
+  endfunction
+
+  function automatic void post_lookup_expect(int unsigned slot, int unsigned key,
+                                             mask_outcome_e outcome);
+    request_t request;
+    request = '{slot: slot, key: key, exact: 1'b1, exact_outcome: outcome, default: '0};
+    post(request);
+  endfunction
+
   task automatic lookup_expect(int unsigned slot, int unsigned key, mask_outcome_e outcome);
     request_t request;
     request = '{slot: slot, key: key, exact: 1'b1, exact_outcome: outcome, default: '0};
@@ -232,8 +263,10 @@ module tb_cache;
           item.entries.push_back(entry);
         end else begin
           item.check_plane = !stale_test;
-          item.allowed.push_back(mask_outcome(entry, request.key, cfg.promote_threshold));
-          item.entries.push_back(entry);
+          if (!request.only_also) begin
+            item.allowed.push_back(mask_outcome(entry, request.key, cfg.promote_threshold));
+            item.entries.push_back(entry);
+          end
           if (request.has_also) begin
             item.allowed.push_back(mask_outcome(request.also, request.key, cfg.promote_threshold));
             item.entries.push_back(request.also);
@@ -413,6 +446,7 @@ module tb_cache;
 
   learn_op_e      learn_op;
   int unsigned    learn_key;
+  bit             learn_again;
   entry_t         learn_entry;
   entry_outcome_e learn_outcome;
   bit             learn_error;
@@ -420,11 +454,13 @@ module tb_cache;
   int unsigned    learn_done = 0;
   int unsigned    resets = 0;
 
+  // A second fetch after a corrupt answer is marked with again.
   task automatic learn_lookup(int unsigned key, output entry_outcome_e outcome,
-                              output entry_t beats);
+                              output entry_t beats, input bit again = 1'b0);
     int unsigned ticket = learn_taken++;
     learn_op = LEARN_LOOKUP;
     learn_key = key;
+    learn_again = again;
     while (!(learn_done > ticket)) @(posedge clk);
     outcome = learn_outcome;
     beats = answer_beats;
@@ -443,17 +479,31 @@ module tb_cache;
       int unsigned reset_count;
       entry_t      entry;
       int unsigned read_errors;
+      int unsigned flips;
+      bit          error_in_flight;
       while (!(learn_taken > learn_done)) @(posedge clk);
       reset_count = resets;
       if (learn_op == LEARN_LOOKUP) begin
         entry = table_entry(learn_key);
         read_errors = u_dram.read_errors;
+        flips = u_dram.flips;
+        // A read of the entry with an error beat may already be in flight, and the lookup joins it.
+        error_in_flight = 1'b0;
+        foreach (u_dram.reads[index]) begin
+          if (u_dram.reads[index].addr == table_address(
+                  cfg.defect_base, cfg.defect_size_log2, learn_key
+              ) && u_dram.reads[index].error_beat >= 0) begin
+            error_in_flight = 1'b1;
+          end
+        end
         answer_seen = 1'b0;
         learn_pending = 1;
         learn_if.lookup_valid <= 1'b1;
         learn_if.lookup_key <= key_t'(learn_key[KEY_W-1:0]);
+        learn_if.lookup_again <= learn_again;
         do @(posedge clk); while (!(learn_if.lookup_ready && rst_n));
         learn_if.lookup_valid <= 1'b0;
+        learn_if.lookup_again <= 1'b0;
         while (!(answer_seen || resets != reset_count)) @(posedge clk);
         learn_outcome = answer;
         if (learn_outcome == ENTRY_PRESENT) begin
@@ -463,7 +513,9 @@ module tb_cache;
         learn_pending = 0;
         if (learn_outcome != entry_outcome(
                 entry, learn_key
-            ) && !(learn_outcome == ENTRY_BAD && u_dram.read_errors != read_errors)) begin
+            ) && !(learn_outcome == ENTRY_BAD &&
+                   (u_dram.read_errors != read_errors || error_in_flight)) &&
+                !(learn_outcome == ENTRY_CORRUPT && u_dram.flips != flips)) begin
           fail($sformatf(
                "learner key %h outcome %s, expected %s",
                learn_key,
@@ -594,6 +646,7 @@ module tb_cache;
     rst_n <= 1'b0;
     lookup_if.lookup_valid <= 1'b0;
     learn_if.lookup_valid <= 1'b0;
+    learn_if.lookup_again <= 1'b0;
     learn_if.commit_valid <= 1'b0;
     learn_if.abandon <= 1'b0;
     lookup_if.slot_live <= '0;
@@ -661,6 +714,7 @@ module tb_cache;
 
   `include "tb_cache_tests.svh"
   `include "tb_cache_meet.svh"
+  `include "tb_cache_rebuild.svh"
 
   // MAIN
   initial begin
@@ -711,6 +765,8 @@ module tb_cache;
       "wb_pinned": test_wb_pinned();
       "reset": test_reset();
       "random": test_random();
+      "rebuild": test_rebuild();
+      "rebuild_meet": test_rebuild_meet();
       "meet_alloc_join": test_meet_alloc_join(1'b0);
       "meet_offer_join": test_meet_alloc_join(1'b1);
       "meet_alloc_tag": test_meet_stale_tag(1'b0);

@@ -13,6 +13,8 @@ module tb_cache_dram (
     int unsigned           sent;
     longint                ready_cycle;
     int                    error_beat;  // -1 for none
+    int                    flip_beat;   // beat with a data bit flipped on the bus, -1 for none
+    int unsigned           flip_bit;
   } burst_t;
 
   typedef struct {
@@ -37,6 +39,8 @@ module tb_cache_dram (
   // STATE
   logic [AXI_DATA_W-1:0] memory[logic [AXI_ADDR_W-1:0]];  // by 16-byte beat address
   int              error_beat_of[logic [AXI_ADDR_W-1:0]];  // next read of an entry answers an error
+  int              flip_beat_of[logic [AXI_ADDR_W-1:0]];  // next read flips a bit of this beat
+  int unsigned     flips = 0;  // bursts sent with a flipped bit
   burst_t          reads[$];
   read_record_t    read_log[$];
   int unsigned     writes_done = 0;
@@ -154,6 +158,14 @@ module tb_cache_dram (
         burst.sent = 0;
         burst.ready_cycle = cycle + $urandom_range(latency_min, latency_max);
         burst.error_beat = -1;
+        burst.flip_beat = -1;
+        burst.flip_bit = 0;
+        if (flip_beat_of.exists(axi.araddr)) begin
+          burst.flip_beat = flip_beat_of[axi.araddr];
+          burst.flip_bit = $urandom_range(0, AXI_DATA_W - 1);
+          flip_beat_of.delete(axi.araddr);
+          flips++;
+        end
         if (error_beat_of.exists(axi.araddr)) begin
           burst.error_beat = error_beat_of[axi.araddr];
           error_beat_of.delete(axi.araddr);
@@ -208,7 +220,8 @@ module tb_cache_dram (
             current = pick;
             axi.rvalid <= 1'b1;
             axi.rid <= burst.id;
-            axi.rdata <= read_word(burst.addr + 40'(16 * burst.sent));
+            axi.rdata <= read_word(burst.addr + 40'(16 * burst.sent)) ^
+                ((int'(burst.sent) == burst.flip_beat) ? AXI_DATA_W'(1) << burst.flip_bit : '0);
             axi.rresp <= int'(burst.sent) == burst.error_beat ? 2'b10 : 2'b00;
             axi.rlast <= burst.sent == ENTRY_BEATS - 1;
           end

@@ -12,9 +12,14 @@ module tb_learner;
   localparam logic [31:0] SOFT2_DEFAULT = 32'h0000EA26;
   localparam logic [31:0] SOFT3_DEFAULT = 32'hFDB91357;
 
+  // The answers of a run in turn: the last one decides, and a corrupt one before it asks for a
+  // second fetch.
   typedef enum int {
     OUTCOME_AUTO,
-    OUTCOME_BAD
+    OUTCOME_BAD,
+    OUTCOME_CORRUPT_ONCE,     // then the entry as DRAM holds it
+    OUTCOME_CORRUPT_THEN_BAD,
+    OUTCOME_CORRUPT_TWICE     // rebuild
   } forced_outcome_e;
 
   logic clk;
@@ -193,7 +198,9 @@ module tb_learner;
   cache_state_e cache_state;
   int cache_delay;
   int beat_count;
-  entry_outcome_e answer_outcome;
+  entry_outcome_e answer_outcome;  // of the last lookup of the run
+  entry_outcome_e answers[$];
+  int lookups_in_job;
   entry_beats_t answer_beats;
   entry_beats_t commit_beats;
   int commit_count;
@@ -244,6 +251,16 @@ module tb_learner;
               $error("lookup key %h, expected %h", entry_if.lookup_key, key);
               errors++;
             end
+            if (entry_if.lookup_again != (lookups_in_job != 0)) begin
+              $error("lookup %0d of the run marked again %b", lookups_in_job,
+                     entry_if.lookup_again);
+              errors++;
+            end
+            if (lookups_in_job >= answers.size()) begin
+              $error("lookup %0d of a run that has %0d answers", lookups_in_job, answers.size());
+              errors++;
+            end
+            lookups_in_job++;
             cache_delay = 1 + random_delay();
             cache_state = CACHE_ANSWER;
           end else begin
@@ -253,10 +270,12 @@ module tb_learner;
         CACHE_ANSWER: begin
           if (cache_delay == 1) begin
             entry_if.answer_valid <= 1'b1;
-            entry_if.answer_outcome <= answer_outcome;
+            entry_if.answer_outcome <= answers[lookups_in_job-1];
             beat_count = 0;
             commit_count = 0;
-            cache_state = answer_outcome == ENTRY_PRESENT ? CACHE_BEATS : CACHE_HOLD;
+            if (lookups_in_job < answers.size()) cache_state = CACHE_IDLE;
+            else if (answer_outcome == ENTRY_PRESENT) cache_state = CACHE_BEATS;
+            else cache_state = CACHE_HOLD;
           end else begin
             cache_delay--;
           end
@@ -314,17 +333,21 @@ module tb_learner;
   // STATISTICS
   int commit_events;
   int error_events;
+  int rebuild_events;
   int done_events;
 
   always @(negedge clk) begin
-    if (rst_n) begin
-      if ((stat_event & ~(NUM_STATS'(1) << STAT_LEARN_COMMITS | NUM_STATS'(1) << STAT_LEARN_ERRORS))
-          != '0) begin
+    if (!rst_n) begin
+      lookups_in_job = 0;
+    end else begin
+      if ((stat_event & ~(NUM_STATS'(1) << STAT_LEARN_COMMITS | NUM_STATS'(1) << STAT_LEARN_ERRORS |
+                          NUM_STATS'(1) << STAT_DEFECT_REBUILDS)) != '0) begin
         $error("statistic pulse outside the learner's own: %b", stat_event);
         errors++;
       end
       commit_events += int'(stat_event[STAT_LEARN_COMMITS]);
       error_events += int'(stat_event[STAT_LEARN_ERRORS]);
+      rebuild_events += int'(stat_event[STAT_DEFECT_REBUILDS]);
       done_events += int'(job_if.done_valid);
     end
   end
@@ -342,15 +365,25 @@ module tb_learner;
     int cycles;
     int commits_before;
     int errors_before;
+    int rebuilds_before;
+    bit rebuild;
 
     model_cfg = model_cfg_of(cfg);
-    if (forced_outcome == OUTCOME_BAD) begin
-      answer_outcome = ENTRY_BAD;
-    end else if (dram_valid && dram_entry.key == key) begin
+    if (dram_valid && dram_entry.key == key) begin
       answer_outcome = ENTRY_PRESENT;
     end else begin
       answer_outcome = ENTRY_ABSENT;
     end
+    case (forced_outcome)
+      OUTCOME_BAD: answers = {ENTRY_BAD};
+      OUTCOME_CORRUPT_ONCE: answers = {ENTRY_CORRUPT, answer_outcome};
+      OUTCOME_CORRUPT_THEN_BAD: answers = {ENTRY_CORRUPT, ENTRY_BAD};
+      OUTCOME_CORRUPT_TWICE: answers = {ENTRY_CORRUPT, ENTRY_CORRUPT};
+      default: answers = {answer_outcome};
+    endcase
+    answer_outcome = answers[$];
+    lookups_in_job = 0;
+    rebuild = answer_outcome == ENTRY_CORRUPT;
     present = answer_outcome == ENTRY_PRESENT;
     if (present) answer_beats = learner_model::pack_entry(dram_entry);
     response_error = commit_error_next;
@@ -362,8 +395,19 @@ module tb_learner;
     expect_write = 0;
     if (answer_outcome != ENTRY_BAD && !(present && (corrupt_count != 0 || corrupt_column != 0)))
     begin
-      expect_write = learner_model::update_entry(present, dram_entry, key, planes_of(slot), mode,
-                                                 page_type, model_cfg, expected_entry);
+      expect_write = learner_model::update_entry(
+          present,
+          dram_entry,
+          key,
+          planes_of(
+              slot
+          ),
+          mode,
+          page_type,
+          model_cfg,
+          expected_entry,
+          rebuild
+      );
     end
     if (expect_write) expected_beats = learner_model::pack_entry(expected_entry);
 
@@ -371,6 +415,7 @@ module tb_learner;
     abandoned = 0;
     commits_before = commit_events;
     errors_before = error_events;
+    rebuilds_before = rebuild_events;
 
     @(negedge clk);
     job_if.start_valid <= 1'b1;
@@ -438,6 +483,16 @@ module tb_learner;
         $error("job %0d: statistic pulse on an abandoned update", jobs_run);
         errors++;
       end
+    end
+
+    if (lookups_in_job != answers.size()) begin
+      $error("job %0d: %0d lookups, expected %0d", jobs_run, lookups_in_job, answers.size());
+      errors++;
+    end
+    if (rebuild_events - rebuilds_before != int'(rebuild)) begin
+      $error("job %0d: %0d rebuild pulses for a rebuild %b", jobs_run,
+             rebuild_events - rebuilds_before, rebuild);
+      errors++;
     end
 
     learned = committed && !response_error;
@@ -807,6 +862,45 @@ module tb_learner;
     end
   endtask
 
+  // A corrupt answer is fetched again, and only a second corrupt answer rebuilds the entry from
+  // this job alone, with or without evidence.
+  task automatic test_rebuild();
+    random_entry(20, 7);
+    clean_planes(0);
+    random_errors(0, 30, 0);
+    forced_outcome = OUTCOME_CORRUPT_TWICE;
+    job(0);
+    clean_planes(1);
+    job(1);
+    if (dram_entry.count != 0 || dram_entry.next_column != 1) begin
+      $error("rebuild without evidence wrote %0d slots, next column %0d", dram_entry.count,
+             dram_entry.next_column);
+      errors++;
+    end
+    random_entry(10, 50);
+    random_errors(0, 20, 0);
+    forced_outcome = OUTCOME_CORRUPT_ONCE;
+    job(0);
+    dram_valid = 0;
+    job(1);
+    forced_outcome = OUTCOME_CORRUPT_THEN_BAD;
+    job(0);
+    commit_error_next = 1;
+    forced_outcome = OUTCOME_CORRUPT_TWICE;
+    job(0);
+    commit_error_next = 0;
+    random_entry(64, 100);
+    clean_planes(2);
+    random_errors(2, 300, 20);
+    job(2, READ_SOFT3, PAGE_UPPER);
+    forced_outcome = OUTCOME_AUTO;
+    if (rebuild_events != 4 || commits_seen != 5 || abandons_seen != 2) begin
+      $error("rebuild test: %0d rebuilds, %0d commits and %0d abandons", rebuild_events,
+             commits_seen, abandons_seen);
+      errors++;
+    end
+  endtask
+
   task automatic test_write_error();
     random_entry(12, 9);
     clean_planes(0);
@@ -861,7 +955,15 @@ module tb_learner;
         2: random_entry($urandom_range(64), $urandom_range(NUM_COLS - 1));
         default: ;
       endcase
-      forced_outcome = $urandom_range(9) == 0 ? OUTCOME_BAD : OUTCOME_AUTO;
+      case ($urandom_range(
+          19
+      ))
+        0, 1: forced_outcome = OUTCOME_BAD;
+        2: forced_outcome = OUTCOME_CORRUPT_ONCE;
+        3: forced_outcome = OUTCOME_CORRUPT_THEN_BAD;
+        4: forced_outcome = OUTCOME_CORRUPT_TWICE;
+        default: forced_outcome = OUTCOME_AUTO;
+      endcase
       commit_error_next = $urandom_range(7) == 0;
       max_delay = $urandom_range(4);
       clean_planes(slot);
@@ -893,6 +995,8 @@ module tb_learner;
       committed = 0;
       abandoned = 0;
       answer_outcome = ENTRY_PRESENT;
+      answers = {ENTRY_PRESENT};
+      lookups_in_job = 0;
       answer_beats = learner_model::pack_entry(dram_entry);
       @(negedge clk);
       job_if.start_valid <= 1'b1;
@@ -932,6 +1036,7 @@ module tb_learner;
     abandons_seen = 0;
     commit_events = 0;
     error_events = 0;
+    rebuild_events = 0;
     done_events = 0;
     forced_outcome = OUTCOME_AUTO;
     corrupt_count = 0;
@@ -963,6 +1068,7 @@ module tb_learner;
       "absent": test_absent();
       "bad": test_bad();
       "write_error": test_write_error();
+      "rebuild": test_rebuild();
       "reliability": test_reliability();
       "random": test_random();
       "reset": test_reset();

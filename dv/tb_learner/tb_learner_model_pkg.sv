@@ -137,10 +137,12 @@ package tb_learner_model_pkg;
     endfunction
 
     // UPDATE
-    // Returns 1 with the new entry when the update is written, 0 when it is abandoned.
+    // Returns 1 with the new entry when the update is written, 0 when it is abandoned. A rebuild
+    // starts from an empty entry like an absent one, and is written even without a slot.
     static function bit update_entry(bit present, model_entry_t old_entry, int key,
                                      model_planes_t planes, read_mode_e mode, page_type_e page_type,
-                                     model_cfg_t cfg, output model_entry_t new_entry);
+                                     model_cfg_t cfg, output model_entry_t new_entry,
+                                     input bit rebuild = 1'b0);
       model_slot_t kept[MAX_CANDIDATES];
       model_slot_t added[MAX_SLOTS];
       model_slot_t swap;
@@ -219,7 +221,7 @@ package tb_learner_model_pkg;
         end
       end
 
-      if (!present && added_count == 0) return 0;
+      if (!present && !rebuild && added_count == 0) return 0;
 
       for (int index = 0; index < added_count; index++) begin
         kept[kept_count] = added[index];
