@@ -16,6 +16,7 @@ module bs_defect_tags_cover
     input logic                                  park_write,
     input logic                                  fill_hit,
     input logic                                  line_hit,
+    input logic                                  rebuild_hit,
     input logic [LINE_W-1:0]                     hit_line,
     input logic [CACHE_WAYS-1:0]                 way_pinned,
     input logic [NUM_MSHRS-1:0]                  mshr_valid,
@@ -23,6 +24,10 @@ module bs_defect_tags_cover
     input logic                                  fill_done,
     input logic                                  fill_done_bad,
     input logic [MSHR_W-1:0]                     fill_done_mshr,
+    input logic                                  fill_rebuild,
+    input logic                                  rebuild_held,    // the held line is a rebuild line
+    input logic                                  commit_done,
+    input logic                                  commit_error,
     input logic                                  hold,
     input logic [LINE_W-1:0]                     hold_line,
     input logic                                  committing,
@@ -90,6 +95,18 @@ module bs_defect_tags_cover
   meet_reset_outstanding :
   cover property (@(posedge clk) !rst_n && ($past(rst_n) && (|mshr_valid || commit_busy)));
 
+  // REBUILD
+  rebuild_line :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_rebuild);
+  rebuild_lookup_waits :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup && park_write && rebuild_hit);
+  rebuild_prefetch_hit :
+  cover property (@(posedge clk) disable iff (!rst_n) stage_valid && is_prefetch && rebuild_hit);
+  rebuild_write_error :
+  cover property (@(posedge clk) disable iff (!rst_n) commit_done && commit_error && rebuild_held);
+  meet_lookup_at_rebuild_end :
+  cover property (@(posedge clk) disable iff (!rst_n) lookup && fill_rebuild && rebuild_hit);
+
 endmodule
 
 // Cover points of the cache's DRAM port.
@@ -145,6 +162,7 @@ bind bs_defect_tags bs_defect_tags_cover u_defect_tags_cover (
     .park_write    (park_write),
     .fill_hit      (fill_hit),
     .line_hit      (line_hit),
+    .rebuild_hit   (rebuild_hit),
     .hit_line      (hit_line),
     .way_pinned    (way_pinned),
     .mshr_valid    (mshr_valid_q),
@@ -152,6 +170,10 @@ bind bs_defect_tags bs_defect_tags_cover u_defect_tags_cover (
     .fill_done     (fill_done),
     .fill_done_bad (fill_done_bad),
     .fill_done_mshr(fill_done_mshr),
+    .fill_rebuild  (fill_rebuild),
+    .rebuild_held  (hold_q && line_state_view[hold_line_q] == LINE_REBUILD),
+    .commit_done   (commit_done),
+    .commit_error  (commit_error),
     .hold          (hold_q),
     .hold_line     (hold_line_q),
     .committing    (committing),
