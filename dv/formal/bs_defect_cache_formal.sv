@@ -34,8 +34,8 @@ module bs_defect_cache_formal
 
   localparam int unsigned NUM_LINES = CACHE_WAYS * CACHE_SETS;
   localparam int unsigned NUM_IDS = 2 ** AXI_ID_W;
-  localparam logic [1:0] LINE_FILLING = 2'd1;
   localparam logic [1:0] LINE_VALID = 2'd2;
+  localparam logic [1:0] LINE_REBUILD = 2'd3;
   localparam int unsigned CLIENT_LEARN = NUM_SLOTS;
   localparam logic [BEAT_INDEX_W-1:0] LAST_BEAT = BEAT_INDEX_W'(ENTRY_BEATS - 1);
 
@@ -108,13 +108,16 @@ module bs_defect_cache_formal
   learn_state_e              learn_state_q;
   key_t                      learn_key_q;
   logic                      learn_bad_q;
+  logic                      learn_again_q;    // a corrupt answer came, the lookup is repeated
+  logic                      learn_rebuild_q;  // corrupt twice, the line is committed
   logic [BEAT_INDEX_W-1:0]   learn_beat_q;
   logic                      commit_wait_q;
   logic [AXI_DATA_W-1:0]     commit_data_q;
 
   assign learn.lookup_valid = learn_state_q == LEARN_LOOKUP;
   assign learn.lookup_key   = learn_key_q;
-  assign learn.abandon      = learn_state_q == LEARN_HELD && learn_abandon;
+  assign learn.lookup_again = learn_again_q;
+  assign learn.abandon      = learn_state_q == LEARN_HELD && learn_abandon && !learn_rebuild_q;
   assign learn.commit_valid = learn_state_q == LEARN_COMMIT && (commit_offer || commit_wait_q);
   assign learn.commit_data  = commit_wait_q ? commit_data_q : commit_data;
   assign learn.commit_last  = learn_beat_q == LAST_BEAT;
@@ -123,12 +126,16 @@ module bs_defect_cache_formal
     if (!rst_n) begin
       learn_state_q <= LEARN_IDLE;
       commit_wait_q <= 1'b0;
+      learn_again_q <= 1'b0;
+      learn_rebuild_q <= 1'b0;
     end else begin
       commit_wait_q <= learn.commit_valid && !learn.commit_ready;
       case (learn_state_q)
         LEARN_IDLE: begin
           if (learn_start) begin
             learn_state_q <= LEARN_LOOKUP;
+            learn_again_q <= 1'b0;
+            learn_rebuild_q <= 1'b0;
           end
         end
         LEARN_LOOKUP: begin
@@ -139,6 +146,14 @@ module bs_defect_cache_formal
         LEARN_ANSWER: begin
           if (learn.answer_valid) begin
             learn_state_q <= learn.answer_outcome == ENTRY_PRESENT ? LEARN_BEATS : LEARN_HELD;
+            if (learn.answer_outcome == ENTRY_CORRUPT) begin
+              if (learn_again_q) begin
+                learn_rebuild_q <= 1'b1;
+              end else begin
+                learn_state_q <= LEARN_LOOKUP;
+                learn_again_q <= 1'b1;
+              end
+            end
           end
         end
         LEARN_BEATS: begin
@@ -147,7 +162,7 @@ module bs_defect_cache_formal
           end
         end
         LEARN_HELD: begin
-          if (learn_abandon) begin
+          if (learn_abandon && !learn_rebuild_q) begin
             learn_state_q <= LEARN_IDLE;
           end else if (learn_commit && !learn_bad_q) begin
             learn_state_q <= LEARN_COMMIT;
@@ -274,12 +289,12 @@ module bs_defect_cache_formal
   // Mirrors mshr_unique, line_unique, line_not_in_flight, read_id_free, one_write and
   // learn_answer_after_fill of bs_defect_cache_checker, the last with the same counters.
   logic [NUM_LINES-1:0] line_valid;
-  logic [NUM_LINES-1:0] line_filling;
+  logic [NUM_LINES-1:0] line_rebuild;
 
   always_comb begin
     for (int line = 0; line < NUM_LINES; line++) begin
       line_valid[line] = u_cache.u_tags.line_state_view[line] == LINE_VALID;
-      line_filling[line] = u_cache.u_tags.line_state_view[line] == LINE_FILLING;
+      line_rebuild[line] = u_cache.u_tags.line_state_view[line] == LINE_REBUILD;
     end
   end
 
@@ -339,14 +354,14 @@ module bs_defect_cache_formal
         for (int other = line + 1; other < NUM_LINES; other++) begin
           if ((line >> WAY_W) == (other >> WAY_W)) begin
             // line_unique
-            assert (!((line_valid[line] || line_filling[line]) &&
-                      (line_valid[other] || line_filling[other])) ||
+            assert (!(u_cache.u_tags.line_state_view[line] != '0 &&
+                      u_cache.u_tags.line_state_view[other] != '0) ||
                     u_cache.u_tags.line_tag_view[line] != u_cache.u_tags.line_tag_view[other]);
           end
         end
         for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
           // line_not_in_flight
-          assert (!(line_valid[line] && u_cache.u_tags.mshr_valid_q[mshr]) ||
+          assert (!((line_valid[line] || line_rebuild[line]) && u_cache.u_tags.mshr_valid_q[mshr]) ||
                   {u_cache.u_tags.line_tag_view[line], SET_W'(line >> WAY_W)} !=
                   u_cache.u_tags.mshr_addr_view[mshr]);
         end

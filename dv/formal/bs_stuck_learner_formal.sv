@@ -85,6 +85,7 @@ module bs_stuck_learner_formal
   phase_e                phase_q;
   logic                  present_q;
   logic                  bad_q;
+  logic                  second_q;  // the first answer was corrupt
   logic [BEAT_INDEX_W:0] beats_out_q;
   key_t                  job_key_q;
   logic [SLOT_W-1:0]     job_slot_q;
@@ -110,6 +111,7 @@ module bs_stuck_learner_formal
       phase_q     <= PH_IDLE;
       present_q   <= 1'b0;
       bad_q       <= 1'b0;
+      second_q    <= 1'b0;
       beats_in_q  <= '0;
       beats_out_q <= '0;
     end else begin
@@ -117,6 +119,7 @@ module bs_stuck_learner_formal
         PH_IDLE: begin
           if (start) begin
             phase_q     <= PH_LOOKUP;
+            second_q    <= 1'b0;
             beats_out_q <= '0;
           end
         end
@@ -128,6 +131,10 @@ module bs_stuck_learner_formal
             phase_q   <= PH_ENTRY;
             present_q <= answer_outcome == ENTRY_PRESENT;
             bad_q     <= answer_outcome == ENTRY_BAD;
+            if (answer_outcome == ENTRY_CORRUPT && !second_q) begin
+              phase_q  <= PH_LOOKUP;
+              second_q <= 1'b1;
+            end
           end
         end
         PH_ENTRY, PH_COMMIT: begin
@@ -188,6 +195,7 @@ module bs_stuck_learner_formal
     if (checking) begin
       assert (!start || phase_q == PH_IDLE);  // start_when_idle
       assert (!entry.lookup_valid || phase_q == PH_LOOKUP);  // lookup_in_order
+      assert (!entry.lookup_valid || entry.lookup_again == second_q);  // second_fetch_marked
       // commit_in_order
       assert (!entry.commit_valid || ((phase_q == PH_ENTRY || phase_q == PH_COMMIT) && !bad_q &&
                                       (!present_q || 32'(beats_in_q) == ENTRY_BEATS)));
