@@ -364,7 +364,7 @@ A single flipped bit in DRAM makes an entry corrupt at every lookup, so the lear
 
 - When the learner's lookup finds the entry corrupt, the learner offers a second lookup of the same key in the cycle after that answer. The first fill released its line when it ended, so the second lookup is an ordinary one. It hits a valid line when another fill of the address brought in an entry that passed, joins a fill of the address in flight, or misses and reads the entry again. Every fill it meets started after the first one ended. The second lookup counts in ``DEFECT_HITS`` or ``DEFECT_MISSES`` and its fill in ``DEFECT_BAD`` like any other, so a rebuild after two reads of its own counts 2 in ``DEFECT_MISSES`` and 2 in ``DEFECT_BAD``. Each dropped fill sets ``DEFECT_ERROR`` as before, and the rebuild adds no interrupt event.
 - When the second answer is present or absent, the run goes on from it as in step 1 and nothing is rebuilt. When the second read had an error, the update is abandoned. A read error in the first read also abandons the update with no second read.
-- When the second answer is corrupt, that is, the fill of the second lookup had OKAY on all 17 beats and a valid header, and the entry fails the CRC-16 or a form check, the learner rebuilds the entry. It need not fail in the same field or bit as the first. ``DEFECT_REBUILDS`` counts one in the cycle of this decision, whatever the write response later is. The header's key plays no part, so an entry whose key field names another key is rebuilt for the learner's key.
+- When the second answer is corrupt, that is, the fill of the second lookup had OKAY on all 17 beats and a valid header, and the entry fails the CRC-16 or a form check, the learner rebuilds the entry. It need not fail in the same field or bit as the first. ``DEFECT_REBUILDS`` counts one for this decision, whatever the write response later is. The header's key plays no part, so an entry whose key field names another key is rebuilt for the learner's key.
 - The rebuild starts from an empty entry with no old slots, overflow count 0 and c0 = 0, and runs steps 2 to 7. Nothing of the corrupt entry is used. The rebuilt entry holds the job's key, the valid bit, the slots of this job's evidence (at most 64, the first in scan order from column 0, each with stuck value H, count 1 and age 0) in ascending position, overflow count 0 and next scan column 1. When the job gives no evidence, an entry with no slot is written, so the corrupt copy does not stay in DRAM. A rebuild is never abandoned.
 - The commit goes through the rebuild line that the cache allocated to the address at the end of the second fill (section Cache), under the commit rule of step 7. Lookups of the address wait from the end of that fill until the write response. After an OKAY response they are answered from the rebuilt entry, which has no promoted slot unless ``LEARN_CFG.PROMOTE`` is at most 1. ``LEARN_COMMITS`` counts the write and the job's learned flag is set. After an error response they read the entry again, ``LEARN_ERRORS`` counts, and the next learning job on the codeword may rebuild it again.
 
