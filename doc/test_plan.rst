@@ -91,6 +91,8 @@ Learner tests
      - absent entries with and without evidence, an entry held by another key
    * - ``learn_unit_bad``
      - bad answers and present answers with a header out of range, both abandoned
+   * - ``learn_unit_rebuild``
+     - a corrupt answer fetched again: corrupt twice rebuilds from this job alone (with evidence, with none, with more than 64 positions, with a write error), corrupt then present or absent updates or abandons as usual, corrupt then an error abandons. Each lookup's second-fetch mark and the ``DEFECT_REBUILDS`` pulse are checked
    * - ``learn_unit_write_error``
      - an error response, then an OKAY one, with the learned flag and both statistics
    * - ``learn_unit_reliability``
@@ -98,7 +100,7 @@ Learner tests
    * - ``learn_unit_reset``
      - reset at six points of a job before its commit, then jobs that must match the model
    * - ``learn_unit_random``, ``learn_unit_random_init``
-     - random entries, planes, outcomes, delays and settings on fixed seeds, once from a random initial state
+     - random entries, planes, outcomes (corrupt once or twice among them), delays and settings on fixed seeds, once from a random initial state
    * - ``learn_unit_*_z16``, ``learn_unit_*_z32``
      - promotion, ageing, capacity, high columns, reliability and random runs with the learner built at Z = 16 and Z = 32, whose fixed cases keep their column and take their lane modulo Z
 
@@ -301,7 +303,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. A clean-clone run of ``.ci/run`` gave 100.0% of lines (1,456 of 1,456) and 99.7% of branches (1,155 of 1,159) over the RTL, with all 60 cover points hit. The branches not taken are an ``else`` of the register file's write decode, a condition of the matrix check's scan and one of the receiver's. The 22 lines of the constant functions that build the CRC-32 update matrices run only during elaboration, so they are in the exclusion file.
+``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. A clean-clone run of ``.ci/run`` gave 100.0% of lines (1,456 of 1,456) and 99.7% of branches (1,155 of 1,159) over the RTL, with all 60 cover points of the table as it then stood hit. The nine rebuild points were added after that run. The branches not taken are an ``else`` of the register file's write decode, a condition of the matrix check's scan and one of the receiver's. The 22 lines of the constant functions that build the CRC-32 update matrices run only during elaboration, so they are in the exclusion file.
 
 Cover points
 ------------
@@ -422,6 +424,16 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - a lookup hits the line the learner holds before its commit
    * - ``bs_defect_tags_cover.meet_reset_outstanding``
      - reset with a DRAM read or a write-back outstanding
+   * - ``bs_defect_tags_cover.rebuild_line``
+     - a corrupt second fetch of the learner leaves a rebuild line
+   * - ``bs_defect_tags_cover.rebuild_lookup_waits``
+     - a lookup joins a rebuild line
+   * - ``bs_defect_tags_cover.rebuild_prefetch_hit``
+     - a prefetch completes on a rebuild line
+   * - ``bs_defect_tags_cover.rebuild_write_error``
+     - the write-back of a rebuilt entry ends with an error response
+   * - ``bs_defect_tags_cover.meet_lookup_at_rebuild_end``
+     - a lookup in the cycle the corrupt second fetch ends finds the rebuild line
    * - ``bs_defect_cache_cover.axi_read_error``
      - an error response on a read beat
    * - ``bs_defect_cache_cover.axi_write_error``
@@ -434,6 +446,14 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - the list of new positions holds 64, which halts the scan
    * - ``bs_stuck_learner_cover.learn_overflow``
      - more than 64 positions meet in the merge, so the overflow count grows
+   * - ``bs_stuck_learner_cover.learn_second_fetch_passes``
+     - the second fetch of a corrupt entry is answered present or absent
+   * - ``bs_stuck_learner_cover.learn_second_fetch_error``
+     - the second fetch ends with an error response
+   * - ``bs_stuck_learner_cover.learn_rebuild``
+     - the second fetch is corrupt too and the learner rebuilds
+   * - ``bs_stuck_learner_cover.learn_rebuild_empty``
+     - a rebuild with no slot
 
 Deliberate test bugs
 --------------------
@@ -510,6 +530,8 @@ Defect-map cache tests
      - reset with reads and a write in flight, stray R and B after it, a lookup in the first cycle after reset
    * - ``cache_random``
      - a random mix of lookups, prefetches and learner transactions with corrupt entries and error responses, on fixed seeds and from a random start state
+   * - ``cache_rebuild``
+     - an entry corrupt in DRAM read twice by the learner and rebuilt, with a lookup and a prefetch of it waiting without a DRAM read until the write response, a bit flipped on the bus in the first read of a good entry (second read present, no rebuild line), an error response on the second read (abandoned, line not kept), a corrupt entry whose key field names another key rebuilt with no slot, and a second read through a slot's fill whose rebuild write fails (the slot gets MASK_BAD, the lookup on the rebuild line reads the entry again)
 
 Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants, the owners of write-backs and every M-plane write.
 
@@ -549,6 +571,8 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
      - the learner's lookup and a prefetch into the same set are offered in one cycle with one way unpinned. The learner goes first and takes the way, and the prefetch, decided in the next cycle, is dropped.
    * - ``cache_meet_eight_mix``
      - three lookups, the learner and four prefetches take all eight miss-status registers, and a prefetch decided in the next cycle is dropped
+   * - ``cache_rebuild_meet``
+     - a lookup decided one cycle before, in and one cycle after the cycle the learner's corrupt second read ends. Before, it joins the fill and gets MASK_BAD. In and after, it waits on the rebuild line and gets the rebuilt entry. The entry is read twice in every case.
 
 Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. The fifteen live rows ran in about 30 seconds with two jobs, so the target is cheap enough for CI.
 
