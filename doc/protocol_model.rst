@@ -8,11 +8,11 @@ Both models follow the specification's sections Mask step and Defect map and the
 Messages model
 --------------
 
-``dv/protocol/defect_messages.m`` treats every transfer as one atomic message and lets them arrive in any order. It contains the scheduler's lookups (tagged with slot and generation) and prefetches, the tag stage, miss-status registers with their sets of joined owners, AR and R beats of several IDs interleaved, CRC-16 drops and error responses, the owners of an ended fill or write-back served in turn, the mask expander, the learner's lookup, pin, commit, AW, W and B with the write-back's set of joined owners, the abandon, jobs that leave their slot while their lookup waits anywhere in the cache, and one reset with reads or a write outstanding, after which the late responses are accepted and dropped. A message that no state expects is an assertion failure.
+``dv/protocol/defect_messages.m`` treats every transfer as one atomic message and lets them arrive in any order. It contains the scheduler's lookups (tagged with slot and generation) and prefetches, the tag stage, miss-status registers with their sets of joined owners, AR and R beats of several IDs interleaved, CRC-16 drops and error responses, the owners of an ended fill or write-back served in turn, the mask expander, the learner's lookup, pin, commit, AW, W and B with the write-back's set of joined owners, the abandon, the learner's second fetch of a corrupt entry and the rebuild line that a second corrupt fetch leaves, jobs that leave their slot while their lookup waits anywhere in the cache, and one reset with reads or a write outstanding, after which the late responses are accepted and dropped. A message that no state expects is an assertion failure.
 
 A job that leaves its slot lowers the slot's live bit, and in that same step the cache drops every lookup it holds for the slot. The slot's generation wraps over two values, and a job can make plain reads before its 3-bit read, so a new lookup can carry the generation of one that was dropped. This is the case of F1, and the model reaches it.
 
-An entry is abstracted to its valid bit, its key and a version number that every commit steps. A read burst is two beats, and its last beat carries the verdict (OKAY, error response or CRC-16 drop).
+An entry is abstracted to its valid bit, its key and a version number that every commit steps. A read burst is two beats, and its last beat carries the verdict (OKAY, error response, or a CRC-16 drop on OKAY beats, which makes the entry corrupt). A corrupt verdict may come at any read, so it stands for a fault in DRAM and on the bus alike. A rebuilt entry takes the highest version, because nothing of the corrupt one is kept.
 
 .. list-table::
    :header-rows: 1
@@ -34,7 +34,7 @@ An entry is abstracted to its valid bit, its key and a version number that every
 Pipeline model
 --------------
 
-``dv/protocol/defect_pipeline.m`` is one rule a clock cycle. It holds every table of the cache: tags, line state, the learner's pin and the reader pins of the expander and answer stream, the LRU bit, the miss-status registers with their joined owners, the address and tag stage registers, the expander, the answer stream and the write-back with its joined owners. In each cycle at most one event comes from outside (an R beat or an R beat with an error, a B response OKAY or error, the learner's commit or abandon, the end of a slot's job, the start of a learner run), together with the scheduler's offers of a lookup and of a prefetch.
+``dv/protocol/defect_pipeline.m`` is one rule a clock cycle. It holds every table of the cache: tags, line state, the learner's pin and the reader pins of the expander and answer stream, the LRU bit, the miss-status registers with their joined owners, the address and tag stage registers, the expander, the answer stream and the write-back with its joined owners. In each cycle at most one event comes from outside (an R beat, a last R beat with an error or with a corrupt entry, a B response OKAY or error, the learner's commit or abandon, the end of a slot's job, the start of a learner run), together with the scheduler's offers of a lookup and of a prefetch.
 
 Within a cycle the slot whose live bit is low loses every lookup it has in the cache first. The line-state events then take effect, the owners of ended fills and of an ended write-back are served (one a unit a cycle, ahead of a hit), and the tag stage decides hit, join, miss or hold on the tables as they leave them. The address stage takes the learner's lookup first, then a scheduler lookup, then a prefetch, and a prefetch it cannot take is dropped. The expander may stall in any cycle, because the model shortens the plane to one word and the answer to one beat, while in the design the plane (144 words) takes far longer than the answer (17 beats). Without the stall a commit could never meet a fill owner still waiting for the expander.
 
@@ -54,6 +54,8 @@ Within a cycle the slot whose live bit is low loses every lookup it has in the c
      - 2 slots, slot 0 looks up address 0 and slot 1 address 1, prefetches of address 2
    * - learner
      - 1, on address 0, one commit
+
+A corrupt answer sends the learner's lookup again in the next cycle. When its second fetch ends corrupt, the line stays allocated to its address as a rebuild line held by the learner, and the tag stage sees it in that cycle. Lookups of the address wait on it in a set of their own, which joins the write-back when the commit starts, and prefetches complete on it. The learner never abandons a rebuild.
 
 Owners that joined a write-back whose response is an error need a new read. Both models give them one with a free miss-status register and hold the B response (``m_axi_bready`` low) until a register is free (finding F9).
 
@@ -88,6 +90,12 @@ Properties
    * - the learner's pinned line keeps its address until the write response or abandon
      - invariant
      - invariant
+   * - a rebuild line is the learner's, held for its rebuild, and its waiting lookups sit on it
+     - invariant
+     - invariant
+   * - no M plane or answer is built from a rebuild line
+     - assertions where owners are served
+     - assertions in the expander and answer stream
    * - no reader or waiting owner shares a line with a commit
      - assertions where owners are served
      - invariant
@@ -123,17 +131,17 @@ Results
      - Rules fired
      - Time (``make model``)
    * - messages
-     - 1,189,886
-     - 8,586,144
-     - 58 s
+     - 2,382,178
+     - 16,983,722
+     - 116 s
    * - pipeline
-     - 182,044
-     - 3,257,344
-     - 86 s
+     - 302,946
+     - 6,036,248
+     - 165 s
 
-Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a heavily loaded machine, and earlier runs of the same models took 171 s and 101 s.
+Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a shared machine, after the rebuild was added. Before it the models reached 1,189,886 and 182,044 states.
 
-Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches a lookup joining a fill, the learner and a slot owning one fill, a lookup joining a write-back, a failed write-back read again for its owners, fill owners waiting for the expander, a commit waiting for a fill owner, a lookup reusing the generation of a dropped one, interleaved beats of two reads, every register busy under a lookup, the learner holding another key's entry and a reset with reads and a write outstanding. The pipeline model reaches a lookup joining a fill, the learner and a slot joining one fill, a lookup joining a write-back, a failed write-back read again, a fill owner waiting for the busy expander, a commit waiting for a fill owner, a hit held behind the busy expander, a set with every way pinned under a lookup, every register busy under a lookup and a prefetch into a full set beside the learner's line. The first pipeline model without expander stalls missed the commit waiting for a fill owner, which is why the stall was added.
+Each model also names the scenarios it must reach as cover properties, and a cover that is never hit fails the run, so that a property cannot pass only because its case is out of reach. The messages model reaches a lookup joining a fill, the learner and a slot owning one fill, a lookup joining a write-back, a failed write-back read again for its owners, fill owners waiting for the expander, a commit waiting for a fill owner, a lookup reusing the generation of a dropped one, interleaved beats of two reads, every register busy under a lookup, the learner holding another key's entry, the learner fetching a corrupt entry again, a lookup waiting on a rebuild line, a rebuild written back with a lookup joined and a reset with reads and a write outstanding. The pipeline model reaches a lookup joining a fill, the learner and a slot joining one fill, a lookup joining a write-back, a failed write-back read again, a fill owner waiting for the busy expander, a commit waiting for a fill owner, a hit held behind the busy expander, a set with every way pinned under a lookup, every register busy under a lookup, a prefetch into a full set beside the learner's line, the learner fetching a corrupt entry again, a lookup waiting on a rebuild line and a rebuild written back with a lookup joined. The first pipeline model without expander stalls missed the commit waiting for a fill owner, which is why the stall was added.
 
 Before relying on the models we seeded faults into copies of them. Every fault was caught by at least one model:
 
@@ -213,6 +221,14 @@ Before relying on the models we seeded faults into copies of them. Every fault w
      - pipeline
      - invariant of one line or register an address
      - 5
+   * - a lookup of an address on a rebuild line treated as a miss (RB2 in the design review)
+     - messages
+     - invariant of one line or register an address
+     - 15
+   * - the same
+     - pipeline
+     - the same
+     - 10
 
 A step is one rule, so in the pipeline model one cycle. The copies are built and run like the models, with one verifier thread, and are not kept in the repository.
 
@@ -227,7 +243,8 @@ What the models leave out
 - Entry contents, the CRC-16, slot promotion, the used-slot count and the learner's scan are abstracted to a version and a verdict, and the M plane to one word. That an entry with no used slot gives MASK_NONE is a rule of the datapath and is left to the unit tests.
 - Replacement is checked only in the pipeline model, because the messages model has two addresses for two ways.
 - A write that ends with an error response is taken to have reached DRAM, and a torn one shows as a later CRC-16 drop.
-- The statistics (``DEFECT_HITS``, ``DEFECT_MISSES``, ``DEFECT_BAD``, ``LEARN_COMMITS``, ``LEARN_ERRORS``) are not modelled.
+- The statistics (``DEFECT_HITS``, ``DEFECT_MISSES``, ``DEFECT_BAD``, ``LEARN_COMMITS``, ``LEARN_ERRORS``, ``DEFECT_REBUILDS``) are not modelled.
+- A corrupt verdict does not tell a fault in DRAM from one on the bus, so the rule that only a second corrupt fetch rebuilds (RB1 in the design review) is not a property of the models. The learner unit test checks it.
 
 Findings
 --------

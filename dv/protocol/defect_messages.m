@@ -29,7 +29,7 @@ type
   end;
 
   kind_t: enum {SCHED, PREFETCH, LEARN};
-  outcome_t: enum {NONE, PRESENT, BAD};
+  outcome_t: enum {NONE, PRESENT, BAD, CORRUPT};
 
   lookup_t: record
     kind: kind_t;
@@ -52,7 +52,8 @@ type
     learn: boolean;
   end;
 
-  line_state_t: enum {INVALID, FILLING, VALID, WRITING};
+  -- A rebuild line holds a corrupt entry for the learner's rebuild until its write-back.
+  line_state_t: enum {INVALID, FILLING, VALID, WRITING, REBUILD};
   line_t: record
     state: line_state_t;
     addr: addr_t;
@@ -103,6 +104,7 @@ type
     key: key_t;
     way: way_t;
     outcome: outcome_t;
+    again: boolean;     -- the lookup is the second fetch of a corrupt entry
   end;
 
   writeback_t: record
@@ -148,6 +150,7 @@ var
   stage: stage_t;
   expander: expander_t;
   writeback: writeback_t;
+  rebuild_owners: owners_t;  -- lookups waiting on the rebuild line before its commit
 
   -- SCHEDULER AND LEARNER
   slots: array[slot_t] of slot_rec_t;
@@ -176,7 +179,7 @@ end;
 
 function pinned(way: way_t): boolean;
 begin
-  return lines[way].state = FILLING | lines[way].state = WRITING
+  return lines[way].state = FILLING | lines[way].state = WRITING | lines[way].state = REBUILD
        | lines[way].expanding | lines[way].held | has_owners(lines[way].waiting);
 end;
 
@@ -289,13 +292,19 @@ begin
   end;
 end;
 
+-- A first corrupt answer sends the lookup again, a second one starts the rebuild.
 procedure deliver_answer(outcome: outcome_t);
 begin
   assert learner.state = L_WAIT "answer the learner does not wait for";
   learner.outcome := outcome;
   learner.state := L_HOLD;
-  if outcome = BAD then
+  if outcome = BAD | outcome = CORRUPT & !learner.again then
     undefine learner.way;
+  end;
+  if outcome = CORRUPT & !learner.again then
+    learner.state := L_SEND;
+    learner.again := true;
+    undefine learner.outcome;
   end;
 end;
 
@@ -315,7 +324,7 @@ begin
   deliver_answer(outcome_for(lines[way].data, learner.key));
 end;
 
-procedure finish_bad(owners: owners_t);
+procedure finish_bad(owners: owners_t; outcome: outcome_t);
 begin
   for s: slot_t do
     if owners.slots[s].joined then
@@ -323,7 +332,7 @@ begin
     end;
   end;
   if owners.learn then
-    deliver_answer(BAD);
+    deliver_answer(outcome);
   end;
 end;
 
@@ -350,6 +359,12 @@ begin
     slots[slot].dropped := true;
     slots[slot].dropped_gen := writeback.owners.slots[slot].gen;
     leave(writeback.owners, slot);
+  end;
+  if rebuild_owners.slots[slot].joined then
+    rebuild_owners.slots[slot].stale := true;
+    slots[slot].dropped := true;
+    slots[slot].dropped_gen := rebuild_owners.slots[slot].gen;
+    leave(rebuild_owners, slot);
   end;
   for w: way_t do
     if lines[w].waiting.slots[slot].joined then
@@ -396,6 +411,7 @@ begin
   clear_expander();
   undefine writeback;
   writeback.busy := false;
+  clear_owners(rebuild_owners);
   for s: slot_t do
     undefine slots[s];
     slots[s].phase := FREE;
@@ -513,6 +529,7 @@ ruleset s: slot_t do
   begin
     learner.state := L_SEND;
     learner.key := 1;
+    learner.again := false;
     end_job(s);
   end;
 end;
@@ -529,8 +546,9 @@ begin
   stage.lookup.stale := false;
 end;
 
+-- A rebuild is never abandoned.
 rule "learner abandons"
-  learner.state = L_HOLD
+  learner.state = L_HOLD & learner.outcome != CORRUPT
   & (learner.outcome != PRESENT | lines[learner.way].data.version = VERSION_MAX)
 ==>
 begin
@@ -543,28 +561,38 @@ begin
 end;
 
 -- The commit waits for the expander and for every fill owner still to be served from the line.
+-- The rebuilt entry takes the highest version, as nothing of the corrupt one is used, and the
+-- lookups that waited on the rebuild line join the write-back.
 rule "learner commit starts"
   learner.state = L_HOLD & learner.outcome != BAD
   & !lines[learner.way].expanding & !has_owners(lines[learner.way].waiting)
-  & lines[learner.way].data.version < VERSION_MAX
+  & (learner.outcome = CORRUPT | lines[learner.way].data.version < VERSION_MAX)
 ==>
 var way: way_t;
 begin
   way := learner.way;
-  assert lines[way].state = VALID & lines[way].held "commit into a line not held";
+  assert lines[way].held "commit into a line not held";
+  assert (learner.outcome = CORRUPT) = (lines[way].state = REBUILD) "rebuild commit into another line";
+  assert lines[way].state = VALID | lines[way].state = REBUILD "commit into a line not held";
   assert lines[way].addr = address_of(learner.key) "commit into another address";
   assert !writeback.busy "second write-back";
+  clear_owners(writeback.owners);
+  if lines[way].state = REBUILD then
+    lines[way].data.version := VERSION_MAX;
+    writeback.owners := rebuild_owners;
+    clear_owners(rebuild_owners);
+  else
+    lines[way].data.version := lines[way].data.version + 1;
+  end;
   lines[way].state := WRITING;
   lines[way].data.valid := true;
   lines[way].data.key := learner.key;
-  lines[way].data.version := lines[way].data.version + 1;
   writeback.busy := true;
   writeback.way := way;
   writeback.addr := lines[way].addr;
   writeback.data := lines[way].data;
   writeback.aw_sent := false;
   writeback.w_sent := false;
-  clear_owners(writeback.owners);
   learner.state := L_WAIT_B;
 end;
 
@@ -615,6 +643,12 @@ begin
     if lookup.kind != PREFETCH then
       assert writeback.busy & writeback.addr = addr "line written without its write-back";
       join(writeback.owners, lookup);
+    end;
+    clear_stage();
+  elsif line_of(addr, REBUILD) then
+    assert lookup.kind != LEARN "learner lookup of its own rebuild";
+    if lookup.kind = SCHED then
+      join(rebuild_owners, lookup);
     end;
     clear_stage();
 
@@ -681,7 +715,8 @@ ruleset m: id_t do
     reads[m].beats := 0;
   end;
 
-  -- The last beat brings the verdict of the burst, OKAY, an error response or a CRC-16 drop.
+  -- The last beat brings the verdict of the burst, OKAY, an error response or a CRC-16 drop on
+  -- OKAY beats. A second CRC-16 drop of the learner's entry keeps the line for the rebuild.
   ruleset verdict: 0..2 do
     rule "R beat"
       reads[m].active
@@ -701,12 +736,19 @@ ruleset m: id_t do
       if last then
         assert mshrs[m].beats = BEAT_COUNT "burst ended early";
         owners := mshrs[m].owners;
-        if verdict != 0 then
+        if verdict = 2 & owners.learn & learner.again then
+          lines[way].state := REBUILD;
+          undefine lines[way].data;
+          clear_mshr(m);
+          owners.learn := false;
+          finish_bad(owners, BAD);
+          deliver_answer(CORRUPT);
+        elsif verdict != 0 then
           -- A dropped fill releases the learner's pin at once, the line holds nothing to protect.
           clear_line(way);
           lines[way].held := false;
           clear_mshr(m);
-          finish_bad(owners);
+          finish_bad(owners, verdict = 2 ? CORRUPT : BAD);
         else
           assert memory[reads[m].addr].version >= committed[reads[m].addr] "DRAM read older than a completed write";
           lines[way].state := VALID;
@@ -936,6 +978,13 @@ invariant "waiting owners sit on a valid line"
     has_owners(lines[w].waiting) -> lines[w].state = VALID
   end;
 
+invariant "a rebuild line is the learner's"
+  forall w: way_t do
+    lines[w].state = REBUILD ->
+      (lines[w].held & learner.state = L_HOLD & learner.outcome = CORRUPT & learner.way = w)
+  end
+  & (has_owners(rebuild_owners) -> exists w: way_t do lines[w].state = REBUILD end);
+
 invariant "held line keeps the learner's address"
   (learner.state = L_WAIT_B | learner.state = L_HOLD & learner.outcome != BAD) ->
     (lines[learner.way].held & lines[learner.way].state != INVALID & lines[learner.way].state != FILLING
@@ -953,6 +1002,7 @@ invariant "a live lookup is held"
       (stage.valid & stage.lookup.kind = SCHED & stage.lookup.slot = s
        | exists m: id_t do mshrs[m].busy & mshrs[m].owners.slots[s].joined end
        | writeback.busy & writeback.owners.slots[s].joined
+       | rebuild_owners.slots[s].joined
        | exists w: way_t do lines[w].waiting.slots[s].joined end
        | expander.busy & expander.lookup.slot = s)
   end;
@@ -992,6 +1042,16 @@ cover "beats of two reads interleave"
 
 cover "learner holds another key's entry"
   learner.state = L_HOLD & learner.outcome = NONE & lines[learner.way].data.valid;
+
+cover "the learner reads a corrupt entry again"
+  learner.state = L_WAIT & learner.again;
+
+cover "a lookup waits on a rebuild line"
+  has_owners(rebuild_owners);
+
+cover "a rebuild is written back with a lookup joined"
+  writeback.busy & has_owners(writeback.owners) & writeback.data.version = VERSION_MAX
+  & learner.outcome = CORRUPT;
 
 cover "reset with reads and a write outstanding"
   stray_write.active & exists m: id_t do stray_reads[m].active end;

@@ -35,7 +35,8 @@ type
     learn: boolean;
   end;
 
-  line_state_t: enum {INVALID, FILLING, VALID, WRITING};
+  -- A rebuild line holds a corrupt entry for the learner's rebuild until its write-back.
+  line_state_t: enum {INVALID, FILLING, VALID, WRITING, REBUILD};
   line_t: record
     state: line_state_t;
     addr: addr_t;
@@ -74,6 +75,7 @@ type
     state: learner_state_t;
     addr: addr_t;
     way: way_t;
+    again: boolean;     -- the lookup is the second fetch of a corrupt entry
   end;
 
   writeback_t: record
@@ -85,7 +87,9 @@ type
     done: boolean;      -- OKAY received, owners wait to be served
   end;
 
-  event_t: enum {NOTHING, R_BEAT, R_ERROR, B_OKAY, B_ERROR, COMMIT, ABANDON, JOB_ENDS, LEARN_STARTS};
+  -- R_ERROR ends a burst with an error response, R_CORRUPT with OKAY beats and a CRC-16 drop.
+  event_t: enum {NOTHING, R_BEAT, R_ERROR, R_CORRUPT, B_OKAY, B_ERROR, COMMIT, ABANDON, JOB_ENDS,
+                 LEARN_STARTS};
 
 var
   -- DRAM
@@ -101,11 +105,13 @@ var
   expander: expander_t;
   stream: stream_t;
   writeback: writeback_t;
+  rebuild_owners: owners_t;  -- lookups waiting on the rebuild line before its commit
 
   -- SCHEDULER SLOTS AND LEARNER
   live: array[slot_t] of boolean;
   learner: learner_t;
   learner_bad: boolean;  -- answer of the learner's lookup
+  learner_rebuild: boolean;  -- the second fetch was corrupt too
 
 function other_way(way: way_t): way_t;
 begin
@@ -132,7 +138,7 @@ end;
 
 function pinned(way: way_t; line: line_t; table: array[id_t] of mshr_t; back: writeback_t): boolean;
 begin
-  return line.state = FILLING | line.state = WRITING
+  return line.state = FILLING | line.state = WRITING | line.state = REBUILD
        | line.expanding | line.streaming | line.held | served_from(way, table, back);
 end;
 
@@ -211,12 +217,14 @@ begin
   stream.busy := false;
   undefine writeback;
   writeback.busy := false;
+  clear_owners(rebuild_owners);
   for s: slot_t do
     live[s] := false;
   end;
   undefine learner;
   learner.state := L_IDLE;
   learner_bad := false;
+  learner_rebuild := false;
 end;
 
 -- CLOCK
@@ -227,14 +235,16 @@ end;
 -- scheduler prefetches address 2. Offer 0 or 1 is that slot's lookup, offer 2 none.
 ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall: boolean do
   rule "cycle"
-    (event = R_BEAT | event = R_ERROR | event = JOB_ENDS | id = 0)
+    (event = R_BEAT | event = R_ERROR | event = R_CORRUPT | event = JOB_ENDS | id = 0)
     & (event != JOB_ENDS | live[id])
     & (event != R_BEAT | mshrs[id].busy & !mshrs[id].filled)
-    & (event != R_ERROR | mshrs[id].busy & !mshrs[id].filled & mshrs[id].beats + 1 = BEAT_COUNT)
+    & (event != R_ERROR & event != R_CORRUPT
+       | mshrs[id].busy & !mshrs[id].filled & mshrs[id].beats + 1 = BEAT_COUNT)
     & (event != B_OKAY & event != B_ERROR | writeback.busy & writeback.issued & !writeback.done)
     & (event != B_ERROR | !has_owners(writeback.owners) | exists m: id_t do !mshrs[m].busy end)
-    & (event != COMMIT | learner.state = L_HOLD & !learner_bad & lines[learner.way].version = 0)
-    & (event != ABANDON | learner.state = L_HOLD)
+    & (event != COMMIT | learner.state = L_HOLD & !learner_bad
+       & (learner_rebuild | lines[learner.way].version = 0))
+    & (event != ABANDON | learner.state = L_HOLD & !learner_rebuild)
     & (offer = OFFER_NONE | !live[offer])
     & (event != LEARN_STARTS | learner.state = L_IDLE)
     & (!stall | expander.busy)
@@ -244,6 +254,7 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
       next_expander: expander_t;
       next_stream: stream_t;
       next_writeback: writeback_t;
+      next_rebuild_owners: owners_t;
       next_learner: learner_t;
       next_tag: lookup_t;
       next_address: lookup_t;
@@ -253,6 +264,7 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
       hit: boolean;
       fill: boolean;
       written: boolean;
+      rebuilding: boolean;
       fill_id: id_t;
       way: way_t;
       victim: way_t;
@@ -267,6 +279,7 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
     next_expander := expander;
     next_stream := stream;
     next_writeback := writeback;
+    next_rebuild_owners := rebuild_owners;
     next_learner := learner;
     next_tag := tag_stage;
     next_address := address_stage;
@@ -293,6 +306,9 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
       end;
       if writeback.busy & writeback.owners.slots[id] then
         next_writeback.owners.stale[id] := true;
+      end;
+      if rebuild_owners.slots[id] then
+        next_rebuild_owners.stale[id] := true;
       end;
       if expander.busy & expander.slot = id then next_expander.stale := true; end;
     end;
@@ -321,6 +337,9 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
             next_writeback.busy := false;
           end;
         end;
+        if next_rebuild_owners.slots[s] then
+          leave(next_rebuild_owners, s);
+        end;
         if next_expander.busy & next_expander.slot = s then
           next_lines[next_expander.way].expanding := false;
           undefine next_expander;
@@ -330,12 +349,29 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
     end;
 
     -- FILL
-    if event = R_BEAT | event = R_ERROR then
+    -- A corrupt entry gives the learner a second fetch, and a second corrupt one keeps the line
+    -- allocated to its address for the rebuild, seen by the tag stage in this cycle.
+    if event = R_BEAT | event = R_ERROR | event = R_CORRUPT then
       way := mshrs[id].way;
       assert lines[way].state = FILLING & lines[way].addr = mshrs[id].addr "beat for a line that is not filling";
       next_mshrs[id].beats := mshrs[id].beats + 1;
       if mshrs[id].beats + 1 = BEAT_COUNT then
-        if event = R_ERROR then
+        if event = R_CORRUPT & next_mshrs[id].owners.learn & learner.again then
+          assert next_lines[way].held "rebuild line not held";
+          next_lines[way].state := REBUILD;
+          undefine next_lines[way].source;
+          undefine next_lines[way].version;
+          for s: slot_t do
+            if next_mshrs[id].owners.slots[s] then
+              report(s, next_mshrs[id].owners.stale[s], slot_live, next_live);
+            end;
+          end;
+          assert learner.state = L_WAIT "answer the learner does not wait for";
+          next_learner.state := L_HOLD;
+          learner_bad := false;
+          learner_rebuild := true;
+          clear_mshr(next_mshrs[id]);
+        elsif event = R_ERROR | event = R_CORRUPT then
           clear_line(next_lines[way]);
           next_lines[way].held := false;
           for s: slot_t do
@@ -345,9 +381,14 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
           end;
           if next_mshrs[id].owners.learn then
             assert learner.state = L_WAIT "answer the learner does not wait for";
-            next_learner.state := L_HOLD;
             undefine next_learner.way;
-            learner_bad := true;
+            if event = R_CORRUPT then
+              next_learner.state := L_ASK;
+              next_learner.again := true;
+            else
+              next_learner.state := L_HOLD;
+              learner_bad := true;
+            end;
           end;
           clear_mshr(next_mshrs[id]);
         else
@@ -436,15 +477,25 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
     if learner.state = L_COMMIT & !writeback.busy then
       way := learner.way;
       if !lines[way].expanding & !lines[way].streaming & !served_from(way, mshrs, writeback) then
-        assert lines[way].state = VALID & lines[way].held "commit into a line not held";
+        assert lines[way].held "commit into a line not held";
+        assert (lines[way].state = REBUILD) = learner_rebuild "rebuild commit into another line";
+        assert lines[way].state = VALID | lines[way].state = REBUILD "commit into a line not held";
         next_lines[way].state := WRITING;
-        next_lines[way].version := lines[way].version + 1;
+        clear_owners(next_writeback.owners);
+        if lines[way].state = REBUILD then
+          -- Nothing of the corrupt entry is used, the rebuilt one takes the highest version.
+          next_lines[way].source := lines[way].addr;
+          next_lines[way].version := 1;
+          next_writeback.owners := next_rebuild_owners;
+          clear_owners(next_rebuild_owners);
+        else
+          next_lines[way].version := lines[way].version + 1;
+        end;
         next_writeback.busy := true;
         next_writeback.way := way;
         next_writeback.beats := 1;
         next_writeback.issued := false;
         next_writeback.done := false;
-        clear_owners(next_writeback.owners);
         next_learner.state := L_WRITE;
       end;
     end;
@@ -545,11 +596,13 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
       hit := false;
       fill := false;
       written := false;
+      rebuilding := false;
       for w: way_t do
         if next_lines[w].state != INVALID & next_lines[w].addr = next_tag.addr then
           way := w;
           hit := next_lines[w].state = VALID;
           written := next_lines[w].state = WRITING;
+          rebuilding := next_lines[w].state = REBUILD;
         end;
       end;
       for m: id_t do
@@ -559,7 +612,7 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
         end;
       end;
 
-      if next_tag.kind = PREFETCH & (hit | fill | written) then
+      if next_tag.kind = PREFETCH & (hit | fill | written | rebuilding) then
         advance := true;
 
       -- join
@@ -577,6 +630,10 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
         assert next_tag.kind = SCHED "learner lookup of its own write-back";
         assert next_writeback.busy & next_writeback.way = way "line written without its write-back";
         join_slot(next_writeback.owners, next_tag.slot, next_tag.stale);
+        advance := true;
+      elsif rebuilding then
+        assert next_tag.kind = SCHED "learner lookup of its own rebuild";
+        join_slot(next_rebuild_owners, next_tag.slot, next_tag.stale);
         advance := true;
 
       -- hit
@@ -687,6 +744,8 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
     if event = LEARN_STARTS then
       next_learner.state := L_ASK;
       next_learner.addr := 0;
+      next_learner.again := false;
+      learner_rebuild := false;
     end;
 
     lines := next_lines;
@@ -694,6 +753,7 @@ ruleset event: event_t; id: id_t; offer: 0..OFFER_NONE; prefetch: boolean; stall
     expander := next_expander;
     stream := next_stream;
     writeback := next_writeback;
+    rebuild_owners := next_rebuild_owners;
     learner := next_learner;
     tag_stage := next_tag;
     address_stage := next_address;
@@ -737,8 +797,17 @@ invariant "readers never share a line with a write"
 invariant "held line keeps the learner's address"
   (learner.state = L_READ | learner.state = L_COMMIT | learner.state = L_WRITE
    | learner.state = L_WAIT_B | learner.state = L_HOLD & !learner_bad) ->
-    (lines[learner.way].held & (lines[learner.way].state = VALID | lines[learner.way].state = WRITING)
+    (lines[learner.way].held & (lines[learner.way].state = VALID | lines[learner.way].state = WRITING
+                                | lines[learner.way].state = REBUILD)
      & lines[learner.way].addr = learner.addr);
+
+invariant "a rebuild line is the learner's"
+  forall w: way_t do
+    lines[w].state = REBUILD ->
+      (lines[w].held & learner_rebuild & learner.way = w
+       & (learner.state = L_HOLD | learner.state = L_COMMIT))
+  end
+  & (has_owners(rebuild_owners) -> exists w: way_t do lines[w].state = REBUILD end);
 
 -- A live lookup is somewhere in the cache, so that a lost one is not hidden by its job ending.
 invariant "a live lookup is held"
@@ -748,6 +817,7 @@ invariant "a live lookup is held"
        | tag_stage.valid & tag_stage.kind = SCHED & tag_stage.slot = s
        | exists m: id_t do mshrs[m].busy & mshrs[m].owners.slots[s] end
        | writeback.busy & writeback.owners.slots[s]
+       | rebuild_owners.slots[s]
        | expander.busy & expander.slot = s)
   end;
 
@@ -786,6 +856,15 @@ cover "prefetch into a full set beside the learner's line"
 cover "lookup held behind a busy expander"
   tag_stage.valid & tag_stage.kind = SCHED & expander.busy
   & exists w: way_t do lines[w].state = VALID & lines[w].addr = tag_stage.addr end;
+
+cover "the learner reads a corrupt entry again"
+  learner.state = L_WAIT & learner.again;
+
+cover "a lookup waits on a rebuild line"
+  has_owners(rebuild_owners);
+
+cover "a rebuild is written back with a lookup joined"
+  writeback.busy & has_owners(writeback.owners) & learner_rebuild;
 
 cover "every register busy with a lookup in the tag stage"
   tag_stage.valid & forall m: id_t do mshrs[m].busy end;
