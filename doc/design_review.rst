@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -207,3 +207,33 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - The second read that decides a rebuild leaves its line allocated to the address and held by the learner, and the rebuilt entry is committed through it under the ordinary commit rule. Lookups of the address join it and wait for the write, so the key never sits in two ways and no read meets the write.
      - top test ``rebuild_meets_lookup_prefetch``, cache test ``cache_rebuild``, and the cache checker's ``line_unique`` (one address in one way at most) and rebuild assertions
+   * - RB3
+     - The rule that a commit starts only after every waiting owner has been served, read as written, includes lookups joined to a rebuild line, which wait for the rebuild's own write response, so the commit would never start.
+     - medium
+     - The rule names the owners of the fill. Lookups joined to a write-back or a rebuild line wait for the write response and never hold up a commit, which is what the RTL does.
+     - cache test ``cache_rebuild`` (a lookup joins the rebuild line before the commit), top test ``rebuild_meets_lookup_prefetch``
+   * - RB4
+     - A read with a beat that is not OKAY, whose header has the valid bit clear, was both absent (valid bit clear, no other check) and a read error, and as absent it would let the learner write over the entry from empty.
+     - medium
+     - The read error is judged first, and the valid-bit rule applies only to a burst with OKAY on every beat and ``RLAST`` on the 17th.
+     - cache test ``cache_rebuild`` (an error beat on a cleared entry gives ENTRY_BAD and MASK_BAD)
+   * - RB5
+     - The corrupt case was defined twice, once without the misplaced ``RLAST``, and ``DEFECT_BAD`` did not name a misplaced ``RLAST``.
+     - low
+     - The rebuild refers to the definition under Lookup outcome, and ``DEFECT_BAD`` counts a misplaced ``RLAST``.
+     - cache test ``cache_rebuild`` (a misplaced ``RLAST`` in the second read abandons)
+   * - RB6
+     - How a fill ends when ``RLAST`` is misplaced was not given, so a burst with an early ``RLAST`` could be read as ended or as still running.
+     - medium
+     - A fill ends at its 17th beat whatever ``RLAST`` says and reports a read error. Fewer or more than 17 beats break the AXI4 burst length, which the cache does not detect, as the specification says.
+     - cache test ``cache_rebuild`` and the cache checker's answer timing, which counts 17 beats a burst
+   * - RB7
+     - The interface note defined ``DEFECT_MISSES`` as lookups and prefetches that issued a read, while the re-read after a failed write-back counts too, and two counts in one cycle would break the rule of one event a cycle.
+     - low
+     - ``DEFECT_MISSES`` counts every DRAM read issued, and a re-read never falls in the cycle of a miss, because the tag stage allocates nothing in that cycle.
+     - cache test ``cache_wb_error`` (the re-read counts once)
+   * - RB8
+     - The interface note said that a lookup while the learner holds a line before its commit sees the old entry, which a lookup of a rebuild line does not.
+     - low
+     - The row excepts a rebuild line, whose lookups wait for the write response.
+     - cache test ``cache_rebuild``

@@ -343,13 +343,13 @@ Every statistic counts events and saturates at 2^32-1, one event per cycle at mo
      - sense packets dropped for their identifier
    * - 11
      - ``DEFECT_BAD``
-     - fills dropped because the entry failed its checks or a read beat was not OKAY, one count a fill (learner write errors count in ``LEARN_ERRORS`` only)
+     - fills dropped because the entry failed its checks, a read beat was not OKAY or ``RLAST`` was not on the 17th beat, one count a fill (learner write errors count in ``LEARN_ERRORS`` only)
    * - 12
      - ``DEFECT_HITS``
      - lookups and prefetches whose entry address had a valid line, a fill or write-back in flight, or a rebuild line, whatever key the entry holds
    * - 13
      - ``DEFECT_MISSES``
-     - lookups and prefetches that issued a DRAM read
+     - DRAM reads issued, one for each lookup or prefetch that missed and one for each re-read after a failed write-back with joined lookups (the two never fall in one cycle)
    * - 14
      - ``LEARN_COMMITS``
      - learner write-backs that ended with an OKAY response
@@ -631,7 +631,7 @@ Requests that meet
    * - a MASK_BAD result of a job whose 3-bit decode passed while the lookup was still live
      - the defect-bad flag is set when the result arrived before the job's status beat, the order is free
    * - a lookup while the learner holds the line and has not started its commit
-     - the lookup sees the old entry
+     - the lookup sees the old entry, except on a rebuild line, where it waits for the write response
    * - a prefetch of an entry whose fill or write-back is in flight
      - counted as a hit, no DRAM read
    * - a lookup in the cycle the last beat of its entry's fill arrives
@@ -652,9 +652,9 @@ Requests that meet
      - corrupt for the learner's key, rebuilt for it on a second corrupt read
    * - a rebuild whose job gives no evidence
      - an entry with the job's key, the valid bit and no slot is written
-   * - a lookup or prefetch of an entry while the learner's second read of it is in flight
+   * - a lookup or prefetch of an entry while the learner's second read of it is in flight, until that read ends at the cache's tag stage four cycles after the R handshake of its last beat
      - it joins that read, and gets MASK_BAD if the entry is corrupt again, or the entry if it passes
-   * - a lookup of an entry from the end of the learner's second corrupt read until the rebuild's write response
+   * - a lookup of an entry from the end of the learner's second corrupt read at the tag stage until the rebuild's write response
      - counted as a hit, it waits and sees the rebuilt entry, or reads the entry again after an error response
    * - a prefetch of an entry being rebuilt
      - counted as a hit, no DRAM read

@@ -117,7 +117,7 @@ The mask step decodes this job's own 3-bit planes with the stuck-cell mask of th
 - A job that starts at the mask step first issues a 3-bit read. Its slot is ready when the read has ended and the result has arrived. On MASK_BUILT it decodes with the mask, otherwise it decodes the planes with the mask off, because they have not failed unmasked yet.
 - The mask-applied flag of a completion is set when the job's last decode used the mask.
 
-A hit writes the M plane while the sense stream or the 3-bit decode is still running, so on a hit the mask step starts as soon as the 3-bit planes are ready for it and adds no cycle to the LLR stream. Only a miss, a lookup that joins a fill, a write-back or a rebuild in flight, or, behind a lookup that waits for a way or a register, a later lookup can delay the mask step.
+A hit on a valid line writes the M plane while the sense stream or the 3-bit decode is still running, so on such a hit the mask step starts as soon as the 3-bit planes are ready for it and adds no cycle to the LLR stream. Only a miss, a lookup that joins a fill, a write-back or a rebuild in flight, or, behind a lookup that waits for a way or a register, a later lookup can delay the mask step.
 
 Sense receiver
 --------------
@@ -317,11 +317,15 @@ An entry sits at ``DEFECT_BASE`` + 512 index, modulo 2^40. With h = key ^ (key >
 Lookup outcome
 ~~~~~~~~~~~~~~
 
-The outcome for a key is decided on the entry at the key's address.
+The outcome for a key is decided on the read burst of the entry at the key's address, and on the entry it brings.
 
-- A header whose valid bit is clear means the codeword has no entry. No other check is made, so a table cleared to zero holds no entries.
-- A header whose valid bit is set is checked: the CRC-16 matches, the slot count is at most 64, the used slots are in strictly ascending position under n and the next scan column is under 144. An entry whose read burst had OKAY on all 17 beats and ``RLAST`` on the last one, and which fails any of these checks, is corrupt. A read burst with any beat not OKAY, or with ``RLAST`` on another beat, is a read error, whatever its entry holds. Both are dropped, never applied, and ``DEFECT_BAD`` counts them. The scheduler gets MASK_BAD for either, and only the learner tells them apart.
+- A read burst with any beat not OKAY, or with ``RLAST`` on a beat other than the 17th, is a read error, whatever the entry holds, its valid bit included.
+- Otherwise a header whose valid bit is clear means the codeword has no entry. No other check is made, so a table cleared to zero holds no entries.
+- A header whose valid bit is set is checked: the CRC-16 matches, the slot count is at most 64, the used slots are in strictly ascending position under n and the next scan column is under 144. An entry that fails any of these checks is corrupt.
+- A read error and a corrupt entry are both dropped, never applied, and ``DEFECT_BAD`` counts them. The scheduler gets MASK_BAD for either, and only the learner tells them apart.
 - An entry that passes and whose key equals the lookup's key is present. One that holds another key means no entry for this key. The key is compared only on an entry that passes, because a corrupt header's key cannot be trusted, so a corrupt entry is corrupt for every key whose address it sits at.
+
+A fill counts the beats of its burst and ends at the 17th, whatever ``RLAST`` says, and later beats of its ID are dropped while no new read with that ID is out. A slave that sends fewer than 17 beats, or more after the cache has issued a new read with the same ID, breaks the AXI4 burst length, and the cache does not detect it.
 
 Cache
 ~~~~~
@@ -331,11 +335,11 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 - A lookup whose address has a valid line hits. One whose address has a fill in flight, or a write-back waiting for its response, joins that transaction and leaves the tag stage, so no entry is fetched twice and a later hit is not held up. It counts as a hit. Each miss-status register and the write-back keep a set of joined owners (the three slots and the learner), and are answered in turn when the transaction ends. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
 - Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD, or the learner's outcome for a corrupt entry or a read error. The one exception is the learner's second fetch of a corrupt entry, given below.
 - A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight, a write-back in progress or a rebuild line completes at once and counts as a hit, and one that would have to wait for a way or a register, or that the address stage cannot take in its cycle, is dropped and not counted. When both are offered, the learner's lookup goes first, then a scheduler lookup, then a prefetch.
-- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and a waiting fill owner goes ahead of a tag-stage hit in the same cycle, so a run of hits cannot starve it. A commit of the line starts only after every waiting owner has been served. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated, and its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
-- When a fill ends with a corrupt entry and the learner's second fetch of that entry waits on it, the line is not invalidated. It stays allocated to the address as a rebuild line, held by the learner from that cycle, and is pinned until the write response of the rebuilt entry. A lookup that finds the address on a rebuild line joins it as it would join a write-back, counts as a hit and waits, and a prefetch completes as a hit. No read of the address is issued while the line is held, so the address never sits in two ways and no read meets the rebuild's write. Scheduler lookups that had joined the fill itself get MASK_BAD, as for any dropped fill. After the OKAY response the line is valid with the rebuilt entry and its joined lookups are served from it. After an error response the line is treated as a failed write-back.
+- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and from the cycle after a fill, a write-back or a rebuild ends at the tag stage its waiting owners go ahead of a tag-stage hit, so a run of hits cannot starve them. A hit decided in the cycle of the end itself can go first. A commit of the line starts only after every owner of its fill has been served. Lookups joined to a write-back or a rebuild line (below) wait for the write response and never hold up a commit. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated. With no joined owner nothing more is read. Otherwise its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
+- When a fill ends with a corrupt entry and the learner's second fetch of that entry waits on it, the line is not invalidated. It stays allocated to the address as a rebuild line, held by the learner from that cycle, and is pinned until the write response of the rebuilt entry. A lookup that finds the address on a rebuild line joins it as it would join a write-back, counts as a hit, leaves the tag stage and waits in its owner record, so later lookups of other addresses go on. A prefetch completes as a hit. The second fill's miss-status register is freed when the fill ends, as for any fill. No read of the address is issued while the line is held, so the address never sits in two ways and no read meets the rebuild's write. Scheduler lookups that had joined the fill itself get MASK_BAD, as for any dropped fill. After the OKAY response the line is valid with the rebuilt entry and its joined lookups are served from it. After an error response the line is treated as a failed write-back.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
-Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill or a write-back leaves the tag stage at once. Every event that changes line state or a pin takes effect in the cycle it reaches the tag stage, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle. The learner's abandon, the start of a commit and the end of a read reach it in their own cycle. The end of a fill that leaves a rebuild line reaches it like any fill end, and a lookup of the address in that cycle already finds the rebuild line. A write response reaches it in the cycle after its B handshake, because the response is registered at the port. The end of a fill reaches it four cycles after the R handshake of its last beat, because the beat is registered at the port, written into the line and folded into the CRC-16, and the check is registered before the line may become valid. Both delays only lengthen the write-back or the fill as the tag stage sees it, so a lookup in those cycles joins the transaction and is answered when it ends.
+Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill, a write-back or a rebuild line leaves the tag stage at once. Every event that changes line state or a pin takes effect in the cycle it reaches the tag stage, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle. The learner's abandon, the start of a commit and the end of a read reach it in their own cycle. The end of a fill that leaves a rebuild line reaches it like any fill end, and a lookup of the address in that cycle already finds the rebuild line. A write response reaches it in the cycle after its B handshake, because the response is registered at the port. The end of a fill reaches it four cycles after the R handshake of its last beat, because the beat is registered at the port, written into the line and folded into the CRC-16, and the check is registered before the line may become valid. Both delays only lengthen the write-back or the fill as the tag stage sees it, so a lookup in those cycles joins the transaction and is answered when it ends.
 
 The learner's answer comes at most 9 cycles after the R handshake of the last beat of the fill its lookup waits on, also when the lookup joined that fill after the beat. The fill ends 4 cycles after the beat, the answer stream starts in the next cycle and its header read takes 4 more. Nothing queues ahead of it, because the answer stream serves only the learner, the learner has one lookup at a time and the answer stream has the first claim on the line RAM's read port.
 
@@ -364,11 +368,11 @@ A single flipped bit in DRAM makes an entry corrupt at every lookup, so the lear
 
 - When the learner's lookup finds the entry corrupt, the learner offers a second lookup of the same key in the cycle after that answer. The first fill released its line when it ended, so the second lookup is an ordinary one. It hits a valid line when another fill of the address brought in an entry that passed, joins a fill of the address in flight, or misses and reads the entry again. Every fill it meets started after the first one ended. The second lookup counts in ``DEFECT_HITS`` or ``DEFECT_MISSES`` and its fill in ``DEFECT_BAD`` like any other, so a rebuild after two reads of its own counts 2 in ``DEFECT_MISSES`` and 2 in ``DEFECT_BAD``. Each dropped fill sets ``DEFECT_ERROR`` as before, and the rebuild adds no interrupt event.
 - When the second answer is present or absent, the run goes on from it as in step 1 and nothing is rebuilt. When the second read had an error, the update is abandoned. A read error in the first read also abandons the update with no second read.
-- When the second answer is corrupt, that is, the fill of the second lookup had OKAY on all 17 beats and a valid header, and the entry fails the CRC-16 or a form check, the learner rebuilds the entry. It need not fail in the same field or bit as the first. ``DEFECT_REBUILDS`` counts one for this decision, whatever the write response later is. The header's key plays no part, so an entry whose key field names another key is rebuilt for the learner's key.
+- When the second answer is corrupt too, as defined under Lookup outcome, the learner rebuilds the entry. It need not fail in the same field or bit as the first. ``DEFECT_REBUILDS`` counts one for this decision, whatever the write response later is, seven cycles after the R handshake of the last beat of the second read. The header's key plays no part, so an entry whose key field names another key is rebuilt for the learner's key.
 - The rebuild starts from an empty entry with no old slots, overflow count 0 and c0 = 0, and runs steps 2 to 7. Nothing of the corrupt entry is used. The rebuilt entry holds the job's key, the valid bit, the slots of this job's evidence (at most 64, the first in scan order from column 0, each with stuck value H, count 1 and age 0) in ascending position, overflow count 0 and next scan column 1. When the job gives no evidence, an entry with no slot is written, so the corrupt copy does not stay in DRAM. A rebuild is never abandoned.
 - The commit goes through the rebuild line that the cache allocated to the address at the end of the second fill (section Cache), under the commit rule of step 7. Lookups of the address wait from the end of that fill until the write response. After an OKAY response they are answered from the rebuilt entry, which has no promoted slot unless ``LEARN_CFG.PROMOTE`` is at most 1. ``LEARN_COMMITS`` counts the write and the job's learned flag is set. After an error response they read the entry again, ``LEARN_ERRORS`` counts, and the next learning job on the codeword may rebuild it again.
 
-A reset during the second fetch or the rebuild abandons it with the rest of the block. DRAM then holds the corrupt entry, unless the write burst reached it before the reset, and a later learning job rebuilds it again.
+A reset during the second fetch or the rebuild abandons it with the rest of the block. What DRAM then holds depends on how much of the write burst the slave took and is the slave's own rule. A later learning job reads whatever is there, and rebuilds it again when it is still corrupt.
 
 Reset
 -----

@@ -547,6 +547,18 @@ module tb_cache;
     learn_if.abandon <= 1'b0;
   endtask
 
+  // LEARNER ANSWER TIMING
+  // Cycle of the last R handshake of a burst and of the learner's answer, on one counter.
+  longint answer_clock = 0;
+  longint rlast_cycle = 0;
+  longint answer_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && axi_if.rvalid && axi_if.rready && axi_if.rlast) rlast_cycle = answer_clock;
+    if (rst_n && learn_if.answer_valid) answer_cycle = answer_clock;
+    answer_clock++;
+  end
+
   // TAG STAGE PROBE
   // The first cycle of every lookup in the tag stage, with the events of that cycle and of the one
   // before, read off the ports of the tag stage. The meeting tests prove their cycle with it. The

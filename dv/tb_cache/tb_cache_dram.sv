@@ -14,6 +14,7 @@ module tb_cache_dram (
     longint                ready_cycle;
     int                    error_beat;  // -1 for none
     int                    flip_beat;   // beat with a data bit flipped on the bus, -1 for none
+    int                    rlast_beat;  // beat that carries RLAST
     int unsigned           flip_bit;
   } burst_t;
 
@@ -40,6 +41,7 @@ module tb_cache_dram (
   logic [AXI_DATA_W-1:0] memory[logic [AXI_ADDR_W-1:0]];  // by 16-byte beat address
   int              error_beat_of[logic [AXI_ADDR_W-1:0]];  // next read of an entry answers an error
   int              flip_beat_of[logic [AXI_ADDR_W-1:0]];  // next read flips a bit of this beat
+  int              rlast_beat_of[logic [AXI_ADDR_W-1:0]];  // next read sets RLAST on this beat
   int unsigned     flips = 0;  // bursts sent with a flipped bit
   burst_t          reads[$];
   read_record_t    read_log[$];
@@ -160,6 +162,12 @@ module tb_cache_dram (
         burst.error_beat = -1;
         burst.flip_beat = -1;
         burst.flip_bit = 0;
+        burst.rlast_beat = ENTRY_BEATS - 1;
+        if (rlast_beat_of.exists(axi.araddr)) begin
+          burst.rlast_beat = rlast_beat_of[axi.araddr];
+          rlast_beat_of.delete(axi.araddr);
+          read_errors++;
+        end
         if (flip_beat_of.exists(axi.araddr)) begin
           burst.flip_beat = flip_beat_of[axi.araddr];
           burst.flip_bit = $urandom_range(0, AXI_DATA_W - 1);
@@ -223,7 +231,7 @@ module tb_cache_dram (
             axi.rdata <= read_word(burst.addr + 40'(16 * burst.sent)) ^
                 ((int'(burst.sent) == burst.flip_beat) ? AXI_DATA_W'(1) << burst.flip_bit : '0);
             axi.rresp <= int'(burst.sent) == burst.error_beat ? 2'b10 : 2'b00;
-            axi.rlast <= burst.sent == ENTRY_BEATS - 1;
+            axi.rlast <= int'(burst.sent) == burst.rlast_beat;
           end
         end
       end

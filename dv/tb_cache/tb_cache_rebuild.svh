@@ -32,7 +32,7 @@ task automatic test_rebuild();
   bit             error;
   int unsigned    learner = 0;
   int unsigned    bad = 0;
-  for (int index = 0; index < 5; index++) keys.push_back(key_in_set(index, keys));
+  for (int index = 0; index < 7; index++) keys.push_back(key_in_set(index, keys));
 
   // Corrupt in DRAM: read twice, rebuilt, and a lookup and a prefetch wait on the write.
   corrupt = corrupted(promoted_entry(keys[0], 20));
@@ -47,6 +47,10 @@ task automatic test_rebuild();
   bad++;
   if (outcome != ENTRY_CORRUPT)
     fail($sformatf("second read of a corrupt entry %s", outcome.name()));
+  // The learner counts the rebuild in the cycle after this answer, seven after the last beat.
+  if (answer_cycle - rlast_cycle != 6)
+    fail($sformatf(
+         "corrupt answer %0d cycles after the last beat, expected 6", answer_cycle - rlast_cycle));
   if (rebuild_line_of(keys[0]) < 0) fail("no rebuild line after the second corrupt read");
   if (reads_of(keys[0]) != 2) fail($sformatf("corrupt entry read %0d times", reads_of(keys[0])));
   next = promoted_entry(keys[0], 5);
@@ -151,6 +155,37 @@ task automatic test_rebuild();
   bad++;
   if (reads_of(keys[4]) != 3) fail("the waiting lookup did not read the entry again");
   if (table_entry(keys[4]) != corrupt) fail("failed rebuild changed DRAM");
+
+  // A read error is judged ahead of the valid bit: an error beat on a cleared entry is bad, not
+  // absent, for the learner and for a slot.
+  u_dram.error_beat_of[table_address(cfg.defect_base, cfg.defect_size_log2, keys[5])] =
+      $urandom_range(1, ENTRY_BEATS - 1);
+  learn_lookup(keys[5], outcome, beats);
+  learner++;
+  bad++;
+  if (outcome != ENTRY_BAD) fail($sformatf("error beat on a cleared entry %s", outcome.name()));
+  learn_abandon();
+  u_dram.error_beat_of[table_address(cfg.defect_base, cfg.defect_size_log2, keys[5])] = 0;
+  lookup_expect(0, keys[5], MASK_BAD);
+  wait_results();
+  bad++;
+
+  // RLAST on another beat than the 17th is a read error, so the second read abandons.
+  corrupt = corrupted(promoted_entry(keys[6], 12));
+  store(keys[6], corrupt);
+  learn_lookup(keys[6], outcome, beats);
+  learner++;
+  bad++;
+  u_dram.rlast_beat_of[table_address(cfg.defect_base, cfg.defect_size_log2, keys[6])] =
+      $urandom_range(0, ENTRY_BEATS - 2);
+  learn_lookup(keys[6], outcome, beats, 1'b1);
+  learner++;
+  bad++;
+  if (outcome != ENTRY_BAD) fail($sformatf("second read with RLAST misplaced %s", outcome.name()));
+  if (rebuild_line_of(keys[6]) >= 0) fail("rebuild line after a misplaced RLAST");
+  learn_abandon();
+  if (table_entry(keys[6]) != corrupt) fail("entry written after a misplaced RLAST");
+
   wait_quiet();
   // The read after the failed write counts as a miss of its own.
   check_statistics(0, bad, learner + 1);

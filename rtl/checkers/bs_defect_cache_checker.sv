@@ -376,6 +376,7 @@ module bs_defect_cache_checker
   localparam int unsigned CLIENT_LEARN = NUM_SLOTS;
 
   logic [NUM_MSHRS-1:0]      burst_done_q;  // last beat taken, fill not yet ended
+  logic [NUM_MSHRS-1:0][4:0] burst_beats_q;  // beats taken, the 17th is the last whatever RLAST says
   logic [NUM_MSHRS-1:0][3:0] burst_age_q;  // cycles since that beat, saturating
   logic                      learn_timed_q;
   logic [3:0]                learn_age_q;
@@ -394,6 +395,7 @@ module bs_defect_cache_checker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       burst_done_q  <= '0;
+      burst_beats_q <= '0;
       learn_timed_q <= 1'b0;
     end else begin
       for (int mshr = 0; mshr < NUM_MSHRS; mshr++) begin
@@ -401,9 +403,15 @@ module bs_defect_cache_checker
           burst_age_q[mshr] <= burst_age_q[mshr] + 1'b1;
         end
       end
-      if (rvalid && rready && rlast && 32'(rid) < NUM_MSHRS) begin
-        burst_done_q[MSHR_W'(rid)] <= 1'b1;
-        burst_age_q[MSHR_W'(rid)]  <= 4'd1;
+      if (arvalid && arready && 32'(arid) < NUM_MSHRS) begin
+        burst_beats_q[MSHR_W'(arid)] <= '0;
+      end
+      if (rvalid && rready && 32'(rid) < NUM_MSHRS) begin
+        burst_beats_q[MSHR_W'(rid)] <= burst_beats_q[MSHR_W'(rid)] + 1'b1;
+        if (32'(burst_beats_q[MSHR_W'(rid)]) == ENTRY_BEATS - 1) begin
+          burst_done_q[MSHR_W'(rid)] <= 1'b1;
+          burst_age_q[MSHR_W'(rid)]  <= 4'd1;
+        end
       end
       if (fill_done) begin
         burst_done_q[fill_done_mshr] <= 1'b0;
