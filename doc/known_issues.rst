@@ -16,7 +16,7 @@ Verification weaknesses
 - ``dec_flip`` reaches a flip in the pass after the ending pass (DR2) only on the team's base matrix with every shift zero, where each lane decodes on its own on a graph with 4-cycles. On the team's own matrix no such frame is known: the test's earlier search and offline searches of about 12,700 frames with weak, wrong and erased bits found none. In every early-ended frame the slot model still flags any X write of a later pass.
 - ``defect_fill_end_lookup``, ``defect_commit_waits_owner`` and ``defect_lookup_held_line`` place the last R beat or the lookup by a sweep of release times or delays, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
-- The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model never replaces a line, and liveness is checked as reachability, not as freedom from starvation. The models were not checked again after the abandon was made to release the learner's pin in its own cycle.
+- The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model never replaces a line, and liveness is checked as reachability, not as freedom from starvation. They were run again with the rebuild of a corrupt entry, which also covers the abandon that releases the learner's pin in its own cycle, and do not tell a corrupt entry in DRAM from a bit flipped on the bus.
 - ``DEFECT_HITS`` is checked exactly only where jobs run alone (``defect_hit``, ``flow_stats_saturate``, ``defect_fill_end_lookup``) and within bounds elsewhere, because hit and miss counts depend on cache timing.
 - The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one.
 - ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
