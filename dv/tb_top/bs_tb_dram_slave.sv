@@ -59,7 +59,18 @@ module bs_tb_dram_slave #(
     longint            ready_cycle;
     int                error_beat;  // beat answered with an error, ALL_BEATS, or 'no error' below
     int unsigned       log_index;
+    int                fault;  // index into beat_faults, or -1
   } read_burst_t;
+
+  // A fault on one beat of one read burst, while the memory copy stays as it is.
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    int unsigned       burst;  // reads of addr still to pass untouched
+    int unsigned       beat;
+    beat_t             flip;  // bits inverted on the bus
+    bit                slverr;
+    int                read;  // read_log index of the burst it hit, -1 while waiting
+  } beat_fault_t;
 
   typedef struct {
     logic [ADDR_W-1:0] addr;
@@ -98,6 +109,7 @@ module bs_tb_dram_slave #(
   bit          hold_last[logic [ADDR_W-1:0]];  // reads of these entries keep their last beat back
   bit          hold_responses = 1'b0;  // keep every write response back until cleared
   int          read_errors[logic [ADDR_W-1:0]];  // entry address to beat answered SLVERR
+  beat_fault_t beat_faults[$];
   bit          write_errors[logic [ADDR_W-1:0]];  // entry addresses whose writes get SLVERR
 
   // LOGS
@@ -158,12 +170,53 @@ module bs_tb_dram_slave #(
     for (int b = 0; b < ENTRY_BEATS; b++) beats[b] = read_word(addr + ADDR_W'(b << BYTE_SHIFT));
   endfunction
 
+  // Inverts bits of one stored beat, as a flipped DRAM cell would.
+  function automatic void corrupt_word(logic [ADDR_W-1:0] addr, int unsigned beat, beat_t flip);
+    logic [ADDR_W-1:0] word = addr + ADDR_W'(beat << BYTE_SHIFT);
+    write_word(word, read_word(word) ^ flip);
+  endfunction
+
   function automatic void clear_memory();
     memory.delete();
   endfunction
 
   function automatic void set_read_error(logic [ADDR_W-1:0] addr, int beat = ALL_BEATS);
     read_errors[addr] = beat;
+  endfunction
+
+  // The burst-th read of addr from now carries the fault on one beat. A flip of zero with slverr
+  // clear is refused, because it would change nothing.
+  function automatic int add_beat_fault(logic [ADDR_W-1:0] addr, int unsigned burst,
+                                        int unsigned beat, beat_t flip, bit slverr);
+    beat_fault_t fault;
+    if (flip == '0 && !slverr) begin
+      fail($sformatf("beat fault at 0x%010h changes nothing", addr));
+      return -1;
+    end
+    fault.addr = addr;
+    fault.burst = burst;
+    fault.beat = beat;
+    fault.flip = flip;
+    fault.slverr = slverr;
+    fault.read = -1;
+    beat_faults.push_back(fault);
+    return beat_faults.size() - 1;
+  endfunction
+
+  function automatic bit beat_fault_hit(int index);
+    return index >= 0 && index < beat_faults.size() && beat_faults[index].read >= 0;
+  endfunction
+
+  // Takes the fault due on this read of addr, if any.
+  function automatic int claim_beat_fault(logic [ADDR_W-1:0] addr);
+    int due = -1;
+    foreach (beat_faults[i]) begin
+      if (beat_faults[i].addr != addr || beat_faults[i].read >= 0) continue;
+      if (beat_faults[i].burst == 0 && due < 0) due = i;
+      else if (beat_faults[i].burst > 0) beat_faults[i].burst--;
+    end
+    if (due >= 0) beat_faults[due].read = read_log.size() - 1;
+    return due;
   endfunction
 
   function automatic void set_backpressure(int unsigned pct);
@@ -215,6 +268,7 @@ module bs_tb_dram_slave #(
     burst.ready_cycle = cycle;
     burst.error_beat = ENTRY_BEATS;
     burst.log_index = 0;
+    burst.fault = -1;
     strays.push_back(burst);
   endfunction
 
@@ -319,6 +373,7 @@ module bs_tb_dram_slave #(
     int            pick;
     int unsigned   open;
     logic [1:0]    resp;
+    beat_t         data;
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     process::self().srandom(seed ^ 32'h0D8A_3000);
@@ -387,6 +442,7 @@ module bs_tb_dram_slave #(
         burst.error_beat = read_errors.exists(m_axi_araddr) ? read_errors[m_axi_araddr] :
             ENTRY_BEATS;
         burst.log_index = read_log.size() - 1;
+        burst.fault = claim_beat_fault(m_axi_araddr);
         reads[m_axi_arid].push_back(burst);
         read_bursts++;
         open = reads_open();
@@ -432,9 +488,14 @@ module bs_tb_dram_slave #(
           burst = reads[read_id][0];
           resp = (burst.error_beat == ALL_BEATS || burst.error_beat == int'(burst.sent)) ?
               RESP_SLVERR : RESP_OKAY;
+          data = read_word(burst.addr + ADDR_W'(burst.sent << BYTE_SHIFT));
+          if (burst.fault >= 0 && beat_faults[burst.fault].beat == burst.sent) begin
+            data ^= beat_faults[burst.fault].flip;
+            if (beat_faults[burst.fault].slverr) resp = RESP_SLVERR;
+          end
           m_axi_rvalid <= 1'b1;
           m_axi_rid <= ID_W'(read_id);
-          m_axi_rdata <= read_word(burst.addr + ADDR_W'(burst.sent << BYTE_SHIFT));
+          m_axi_rdata <= data;
           m_axi_rresp <= resp;
           m_axi_rlast <= burst.sent + 1 == burst.beats;
         end else begin
