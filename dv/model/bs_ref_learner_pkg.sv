@@ -131,8 +131,10 @@ package bs_ref_learner_pkg;
   endfunction
 
   // LEARNER
+  // A rebuild starts like an absent entry and is written even when it gains no slot.
   function automatic learn_result_t learn_run(input lookup_e outcome, input defect_entry_t old,
-                                              const ref learn_job_t job, input learn_cfg_t cfg);
+                                              const ref learn_job_t job, input learn_cfg_t cfg,
+                                              input bit rebuild = 1'b0);
     learn_result_t result;
     defect_slot_t  kept[$];
     defect_slot_t  fresh[$];
@@ -201,7 +203,7 @@ package bs_ref_learner_pkg;
       end
     end
     result.added = fresh.size();
-    if (outcome != LOOKUP_PRESENT && fresh.size() == 0) return result;
+    if (outcome != LOOKUP_PRESENT && fresh.size() == 0 && !rebuild) return result;
 
     // survivors
     pool = {kept, fresh};

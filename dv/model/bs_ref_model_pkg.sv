@@ -31,6 +31,7 @@ package bs_ref_model_pkg;
   localparam logic [15:0] ADDR_LLR_TABLE = 16'h0080;
   localparam logic [15:0] ADDR_STAT = 16'h0100;
   localparam logic [15:0] ADDR_STAT_CLEAR = 16'h0140;
+  localparam logic [15:0] ADDR_DEFECT_REBUILDS = 16'h0144;
   localparam logic [15:0] ADDR_MATRIX = 16'h1000;
 
   localparam logic [31:0] RESET_DEC_CFG = 32'h0000_0101;
@@ -40,6 +41,11 @@ package bs_ref_model_pkg;
   localparam logic [31:0] RESET_LLR_HARD = 32'h0000_00C4;
   localparam logic [31:0] RESET_LLR_SOFT2 = 32'h0000_EA26;
   localparam logic [31:0] RESET_LLR_SOFT3 = 32'hFDCB_1345;
+
+  // Statistics past the sixteenth sit behind STAT_CLEAR.
+  function automatic logic [15:0] stat_register(int unsigned index);
+    return (index < 16) ? ADDR_STAT + 16'(4 * index) : ADDR_DEFECT_REBUILDS + 16'(4 * (index - 16));
+  endfunction
 
   // SENSE FAULTS
   typedef enum int {
@@ -74,6 +80,40 @@ package bs_ref_model_pkg;
   } channel_e;
 
   typedef class bs_ref_job;
+
+  // What one fetch of the learner carries on the bus, over the entry as DRAM holds it.
+  typedef enum int {
+    FETCH_CLEAN,
+    FETCH_FLIP,  // a bit flipped on one beat, every beat OKAY
+    FETCH_SLVERR  // an error response on one beat
+  } fetch_fault_e;
+
+  // Faults the test places on the learner's own fetches of one entry, for its next run there.
+  typedef struct {
+    dram_addr_t   address;
+    fetch_fault_e first;
+    fetch_fault_e second;
+  } fetch_plan_t;
+
+  // Which entry the next scheduler lookup of an address meets, when the test placed it against a
+  // fetch or a write-back of that address.
+  typedef enum int {
+    VIEW_TABLE,  // the table as it stands
+    VIEW_BAD_FILL,  // a fill that is dropped
+    VIEW_LEARNED  // the learner's latest write-back
+  } lookup_view_e;
+
+  typedef struct {
+    dram_addr_t   address;
+    lookup_view_e view;
+  } view_plan_t;
+
+  // How the learner's run ended, as the model predicts it.
+  typedef enum int {
+    LEARN_UPDATE,  // ordinary update or abandon of a present or absent entry
+    LEARN_ABANDON_BAD,  // entry bad, no rebuild
+    LEARN_REBUILD
+  } learn_path_e;
 
   // A learner write-back the model expects on the DRAM port.
   typedef struct {
@@ -184,6 +224,7 @@ package bs_ref_model_pkg;
     // DEFECT MAP
     bit               lookup_sent;
     dram_addr_t       entry_addr;
+    learn_path_e      learn_path;
     mask_result_e     mask_result;
     plane_t           mask;
     bit               masked_decode;  // the last decode used the mask
@@ -323,6 +364,9 @@ package bs_ref_model_pkg;
     learn_write_t   learn_writes[$];  // predicted, not yet seen on the port
     learn_write_t   learn_writes_cut[$];  // predicted before the last reset
     int unsigned    learn_runs;
+    fetch_plan_t    fetch_plans[$];
+    view_plan_t     view_plans[$];
+    longint unsigned learner_refetches;  // second fetches of a bad entry, each a DRAM read
 
     // STATISTICS
     longint unsigned stat[NUM_STATS];
@@ -383,6 +427,7 @@ package bs_ref_model_pkg;
       defect_lookups_needed = 0;
       defect_prefetches = 0;
       learner_lookups = 0;
+      learner_refetches = 0;
       learn_cfg = RESET_LEARN_CFG;
       defect_base_lo = '0;
       defect_base_hi = '0;
@@ -475,6 +520,7 @@ package bs_ref_model_pkg;
           defect_lookups_needed = 0;
           defect_prefetches = 0;
           learner_lookups = 0;
+          learner_refetches = 0;
         end
         ADDR_IRQ_STATUS: begin
           if (strb[0] && data[2]) sense_error = 1'b0;
@@ -780,12 +826,27 @@ package bs_ref_model_pkg;
     function void defect_lookup(bs_ref_job job);
       entry_beats_t beats;
       int unsigned  positions[$];
+      lookup_view_e view = VIEW_TABLE;
       job.lookup_sent = 1'b1;
       job.entry_addr = key_entry_address(job.key);
       defect_lookups++;
+      foreach (view_plans[i]) begin
+        if (view_plans[i].address == job.entry_addr) begin
+          view = view_plans[i].view;
+          view_plans.delete(i);
+          break;
+        end
+      end
       image_entry(job.entry_addr, beats);
-      job.mask_result =
-          mask_result(beats, dram_read_error.exists(job.entry_addr), job.key, promote_level());
+      if (view == VIEW_LEARNED) beats = entry_as_learned(job.entry_addr);
+      job.mask_result = mask_result(
+          beats,
+          dram_read_error.exists(
+              job.entry_addr
+          ) || view == VIEW_BAD_FILL,
+          job.key,
+          promote_level()
+      );
       promoted_positions(beats, promote_level(), positions);
       m_plane(positions, job.mask);
       note($sformatf(
@@ -836,9 +897,9 @@ package bs_ref_model_pkg;
     // sure to count. A failed write-back with joined owners reads its entry again, and that read
     // is a miss of no new lookup, so each learner write error allows one more count.
     function string check_defect_counts(longint unsigned hits, longint unsigned misses);
-      longint unsigned low = defect_lookups_needed + learner_lookups;
+      longint unsigned low = defect_lookups_needed + learner_lookups + learner_refetches;
       longint unsigned high = defect_lookups + learner_lookups + defect_prefetches +
-          stat[STAT_LEARN_ERRORS];
+          stat[STAT_LEARN_ERRORS] + learner_refetches;
       if (hits + misses < low || hits + misses > high)
         return $sformatf(
             "DEFECT_HITS %0d + DEFECT_MISSES %0d outside %0d to %0d (%0d lookups, %0d learner lookups, %0d prefetches)",
@@ -978,6 +1039,52 @@ package bs_ref_model_pkg;
       return beats;
     endfunction
 
+    function void plan_lookup_view(dram_addr_t address, lookup_view_e view);
+      view_plan_t plan;
+      plan.address = address;
+      plan.view = view;
+      view_plans.push_back(plan);
+    endfunction
+
+    // The test's plan for the learner's next fetches of an entry. Only a run whose lookup has to
+    // read DRAM itself takes one, so the test must see to it that the line is not cached.
+    function void plan_learner_fetches(dram_addr_t address, fetch_fault_e first,
+                                       fetch_fault_e second = FETCH_CLEAN);
+      fetch_plan_t plan;
+      plan.address = address;
+      plan.first = first;
+      plan.second = second;
+      fetch_plans.push_back(plan);
+    endfunction
+
+    // A corrupt entry is fetched once more and rebuilt when the second fetch, OKAY on every beat,
+    // finds it corrupt again. A read error in either fetch abandons the run. Flips on the bus in
+    // both fetches rebuild a good entry too, because the block cannot tell them from a corrupt copy.
+    function learn_path_e learner_path(dram_addr_t address, entry_beats_t beats);
+      fetch_plan_t plan;
+      bit          stored_bad = beats[0][31] && check_entry(beats) != ENTRY_OK;
+      bit          first_bad;
+      bit          second_bad;
+      plan.address = address;
+      plan.first = FETCH_CLEAN;
+      plan.second = FETCH_CLEAN;
+      foreach (fetch_plans[i]) begin
+        if (fetch_plans[i].address == address) begin
+          plan = fetch_plans[i];
+          fetch_plans.delete(i);
+          break;
+        end
+      end
+      if (dram_read_error.exists(address) || plan.first == FETCH_SLVERR) return LEARN_ABANDON_BAD;
+      first_bad = stored_bad || beats[0][31] && plan.first == FETCH_FLIP;
+      if (!first_bad) return LEARN_UPDATE;
+      learner_refetches++;
+      if (plan.second == FETCH_SLVERR) return LEARN_ABANDON_BAD;
+      second_bad = stored_bad || beats[0][31] && plan.second == FETCH_FLIP;
+      if (!second_bad) return LEARN_UPDATE;
+      return LEARN_REBUILD;
+    endfunction
+
     // Runs after the output packet of a job that completed OK with learning on and two or more
     // reads. Runs are served in the order the packets ended, so each sees the one before.
     function void run_learner(bs_ref_job job);
@@ -1002,7 +1109,18 @@ package bs_ref_model_pkg;
 
       old_beats = entry_as_learned(address);
       outcome = lookup(old_beats, dram_read_error.exists(address), job.key);
-      result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
+      job.learn_path = learner_path(address, old_beats);
+      case (job.learn_path)
+        LEARN_REBUILD: begin
+          result = learn_run(LOOKUP_ABSENT, empty_entry(job.key), input_job,
+                             learn_config(learn_cfg), 1'b1);
+          stat[STAT_DEFECT_REBUILDS]++;
+        end
+        LEARN_ABANDON_BAD:
+        result = learn_run(LOOKUP_BAD, decode_entry(old_beats), input_job, learn_config(learn_cfg));
+        default:
+        result = learn_run(outcome, decode_entry(old_beats), input_job, learn_config(learn_cfg));
+      endcase
       learn_runs++;
       count_learner_lookup();
       note($sformatf(

@@ -24,6 +24,7 @@ package bs_ref_regs_pkg;
   localparam logic [15:0] REG_LLR_TABLE = 16'h0080;
   localparam logic [15:0] REG_STAT = 16'h0100;
   localparam logic [15:0] REG_STAT_CLEAR = 16'h0140;
+  localparam logic [15:0] REG_DEFECT_REBUILDS = 16'h0144;
   localparam logic [15:0] REG_MATRIX = 16'h1000;
   localparam logic [15:0] REG_MATRIX_END = 16'h1A00;  // first address past entry 639
 
@@ -81,8 +82,16 @@ package bs_ref_regs_pkg;
     return 32'(REG_LLR_TABLE) + 32'(16 * page_type + 4 * mode);
   endfunction
 
+  // The window at REG_STAT holds sixteen statistics, and the later ones follow STAT_CLEAR.
   function automatic logic [31:0] stat_address(int unsigned index);
-    return 32'(REG_STAT) + 32'(4 * index);
+    if (index < 16) return 32'(REG_STAT) + 32'(4 * index);
+    return 32'(REG_DEFECT_REBUILDS) + 32'(4 * (index - 16));
+  endfunction
+
+  function automatic int stat_index(logic [15:0] addr);
+    for (int unsigned index = 0; index < NUM_STATS; index++)
+    if (16'(stat_address(index)) == addr) return index;
+    return -1;
   endfunction
 
   function automatic logic [31:0] matrix_address(int unsigned entry);
@@ -226,9 +235,11 @@ package bs_ref_regs_pkg;
       if (addr[1:0] != 2'b00) return KIND_UNMAPPED;
       if (fields.exists(addr)) return KIND_RW;
       if (addr >= REG_MATRIX && addr < REG_MATRIX_END) return KIND_MATRIX;
-      if (addr >= REG_STAT && addr < REG_STAT + 16'(4 * NUM_STATS)) return KIND_RO;
+      if (addr >= REG_STAT && addr < REG_STAT_CLEAR && stat_index(addr) >= 0) return KIND_RO;
+      if (addr == REG_DEFECT_REBUILDS && stat_index(addr) < 0) return KIND_UNMAPPED;
       case (addr)
         REG_ID, REG_VERSION, REG_STATUS, REG_CPL_HEAD, REG_MATRIX_STATUS: return KIND_RO;
+        REG_DEFECT_REBUILDS: return KIND_RO;
         REG_IRQ_STATUS: return KIND_W1C;
         REG_JOB_SUBMIT, REG_CPL_POP, REG_MATRIX_COMMIT, REG_STAT_CLEAR: return KIND_COMMAND;
         default: return KIND_UNMAPPED;
@@ -438,9 +449,9 @@ package bs_ref_regs_pkg;
           end
         end
         KIND_RO: begin
-          if (addr >= REG_STAT && addr < REG_STAT + 16'(4 * NUM_STATS)) begin
-            word.value = stat[(addr-REG_STAT)>>2];
-            word.mask = stat_mask[(addr-REG_STAT)>>2];
+          if (stat_index(addr) >= 0) begin
+            word.value = stat[stat_index(addr)];
+            word.mask = stat_mask[stat_index(addr)];
           end else begin
             case (addr)
               REG_ID: word.value = ID_VALUE;

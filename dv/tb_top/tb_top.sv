@@ -631,7 +631,7 @@ module tb_top;
     logic [31:0] hits;
     string       defect_text;
     for (int n = 0; n < NUM_STATS; n++) begin
-      reg_read_ok(ADDR_STAT + 16'(4 * n), value);
+      reg_read_ok(stat_register(n), value);
       name = stat_e'(n);
       if (n == STAT_DEFECT_HITS) hits = value;
       if (n == STAT_STALL_CYCLES) check_stall_cycles(value, 1'b1);
@@ -742,7 +742,7 @@ module tb_top;
     take_stat_snapshot();
     for (int n = 0; n < NUM_STATS; n++) begin
       logic err;
-      apb.read(ADDR_STAT + 16'(4 * n), value[n], err);
+      apb.read(stat_register(n), value[n], err);
       if (err !== 1'b0) tb_error($sformatf("STAT %0d read ended with pslverr", n));
     end
     apb_lock = 1'b0;

@@ -183,7 +183,7 @@ endfunction
 
 task automatic defect_expect_stat(input stat_e name, input longint unsigned wanted);
   logic [31:0] value;
-  reg_read_ok(ADDR_STAT + 16'(4 * name), value);
+  reg_read_ok(stat_register(name), value);
   if (value != 32'(wanted))
     tb_error($sformatf("STAT %s is %0d, the test expects %0d", name.name(), value, wanted));
 endtask
@@ -877,7 +877,7 @@ task automatic test_defect_prefetch_no_wait();
   flow_finish();
 endtask
 
-// A learning job whose entry is dropped, among misses of other jobs into the same set.
+// A learning job whose entry is corrupt rebuilds it, among misses of other jobs into the same set.
 task automatic test_defect_learner_bad_fill();
   logic [29:0]  keys[5];
   bit           used[logic [39:0]];
@@ -903,6 +903,9 @@ task automatic test_defect_learner_bad_fill();
     wait_idle();
     for (int i = 0; i < 4; i++)
     defect_expect_job(model.jobs[model.jobs.size()-4+i], STATUS_OK, 1'b1, 1'b0);
+    learn_expect_job(model.jobs.size() - 5, STATUS_OK, 1'b1, "learning job on a corrupt entry");
+    defect_expect_stat(STAT_DEFECT_REBUILDS, round + 1);
+    learn_expect_dram(keys[0]);
   end
   flow_finish();
 endtask

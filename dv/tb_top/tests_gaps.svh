@@ -237,13 +237,13 @@ endtask
 
 // STATISTIC SATURATION
 // Every statistic is preloaded a few counts under its ceiling, then jobs of every kind run one
-// at a time and all sixteen are read after each of them. A counter must follow the model up to
+// at a time and every statistic is read after each of them. A counter must follow the model up to
 // 2^32-1 and stop there, and STAT_CLEAR must clear a saturated counter. The reordered schedule
 // of flow_hazard_top makes the decoder stall, so that STALL_CYCLES counts too. With one job at a
 // time no prefetch can be dropped, so DEFECT_HITS is exact: every lookup and prefetch counts,
 // and those that read DRAM count as misses.
 localparam longint unsigned STAT_CEILING = 64'hFFFF_FFFF;
-localparam int unsigned STAT_JOB_KINDS = 9;
+localparam int unsigned STAT_JOB_KINDS = 10;
 
 task automatic gaps_preload_stats(logic [31:0] value);
   @(negedge clk);
@@ -255,8 +255,8 @@ function automatic longint unsigned gaps_stat_events(int n);
   case (n)
     STAT_STALL_CYCLES: return order.stall_exact;
     STAT_DEFECT_HITS:
-    return model.defect_lookups + model.learner_lookups + model.defect_prefetches -
-        model.stat[STAT_DEFECT_MISSES];
+    return model.defect_lookups + model.learner_lookups + model.learner_refetches +
+        model.defect_prefetches - model.stat[STAT_DEFECT_MISSES];
     default: return model.stat[n];
   endcase
 endfunction
@@ -269,7 +269,7 @@ task automatic gaps_expect_saturating(input logic [31:0] start, input string aft
     expected = longint'(start) + gaps_stat_events(n);
     if (expected > STAT_CEILING) expected = STAT_CEILING;
     name = stat_e'(n);
-    reg_read_ok(ADDR_STAT + 16'(4 * n), value);
+    reg_read_ok(stat_register(n), value);
     if (n == STAT_STALL_CYCLES && order.stall_unknown != 0 ? value < 32'(expected) :
         value != 32'(expected))
       tb_error($sformatf(
@@ -302,6 +302,7 @@ task automatic gaps_stat_job(input int unsigned kind, input int unsigned round,
   logic [39:0] address = model.key_entry_address(key);
   int unsigned position[$];
   logic        err;
+  entry_beats_t beats;
   case (kind)
     0: begin
       what = "a late packet";
@@ -351,11 +352,19 @@ task automatic gaps_stat_job(input int unsigned kind, input int unsigned round,
       submit_job(flow_new_tag(), key, 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
       if (err !== 1'b0) tb_error("JOB_SUBMIT of a learning job refused");
     end
-    default: begin
+    8: begin
       what = "a learner write error";
       learn_page(key, round + 18, 12, 0, position);
       dram.write_errors[address] = 1'b1;
       model.dram_write_errors[address] = 1'b1;
+      submit_job(flow_new_tag(), key, 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
+      if (err !== 1'b0) tb_error("JOB_SUBMIT of a learning job refused");
+    end
+    default: begin
+      what = "a rebuilt entry";
+      learn_page(key, round + 21, 12, 0, position);
+      learn_dram_put(key, learn_encode(empty_entry(key)));
+      rebuild_flip_stored(key, 0, 128'(1) << (112 + round), beats);
       submit_job(flow_new_tag(), key, 2'd0, STEP_HARD, STEP_SOFT2, 1'b1, err);
       if (err !== 1'b0) tb_error("JOB_SUBMIT of a learning job refused");
     end
@@ -388,6 +397,7 @@ task automatic test_flow_stats_saturate();
   model.defect_lookups_needed = 0;
   model.defect_prefetches = 0;
   model.learner_lookups = 0;
+  model.learner_refetches = 0;
   order.stats_cleared();
 
   // three events or more of every kind, each job alone
@@ -413,7 +423,7 @@ task automatic test_flow_stats_saturate();
   gaps_preload_stats(32'hFFFF_FFFF);
   reg_write_ok(ADDR_STAT_CLEAR, 32'h1);
   for (int n = 0; n < NUM_STATS; n++) begin
-    reg_read_ok(ADDR_STAT + 16'(4 * n), value);
+    reg_read_ok(stat_register(n), value);
     if (value != 0) tb_error($sformatf("STAT %0d reads 0x%08h after STAT_CLEAR", n, value));
   end
   flow_job(RBER_HARD, STEP_HARD, STEP_HARD, key, tag);

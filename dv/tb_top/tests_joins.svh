@@ -150,7 +150,7 @@ task automatic joins_expect_counts(input string what);
   logic [31:0] hits;
   logic [31:0] misses;
   longint unsigned wanted = model.defect_lookups + model.learner_lookups +
-      model.defect_prefetches - model.stat[STAT_DEFECT_MISSES];
+      model.learner_refetches + model.defect_prefetches - model.stat[STAT_DEFECT_MISSES];
   reg_read_ok(ADDR_STAT + 16'(4 * STAT_DEFECT_HITS), hits);
   reg_read_ok(ADDR_STAT + 16'(4 * STAT_DEFECT_MISSES), misses);
   if (hits != 32'(wanted) || misses != 32'(model.stat[STAT_DEFECT_MISSES]))
