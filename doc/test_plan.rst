@@ -244,7 +244,15 @@ Top-level tests
    * - ``defect_reset``
      - reset with fills in flight, their remaining beats and a write response delivered after reset, then changed entries at the same addresses
    * - ``defect_prefetch_no_wait``, ``defect_fill_vs_hits``, ``defect_learner_bad_fill``
-     - a prefetch of a filling entry never holds up a hit, fills that end during a run of hits, a learning job whose entry is dropped among misses into its set
+     - a prefetch of a filling entry never holds up a hit, fills that end during a run of hits, a learning job whose corrupt entry is rebuilt among misses into its set
+   * - ``rebuild_corrupt_entry``
+     - an entry corrupted in DRAM, by a flipped bit of the CRC-16, of the overflow count or of a slot beat, or by a failed form check (slot count, order, range, scan column), is rebuilt by a learning job on its codeword. The learner joins the prefetch's fill in odd rounds and reads the entry itself in even ones (two or three reads). ``DEFECT_REBUILDS`` must count each rebuild, and the entry in DRAM must be valid with a good CRC-16, the job's key, next scan column 1, overflow 0 and only the job's slots. A later mask step must hit the rebuilt line and decode with its mask. A last round whose job gives no evidence must write an entry with no slot
+   * - ``rebuild_bad_beat_no_rebuild``
+     - one flipped bit or one SLVERR beat on a fill of a good entry, at a chosen beat, on the fill the learner joined and on the fill a mask lookup joined. Nothing is rebuilt. After a flipped bit the learner's second read passes and it updates the entry, after SLVERR it abandons and DRAM holds the entry as placed, and a mask lookup that joined the fill gets MASK_BAD. A later mask step must decode with the entry's mask. Then SLVERR on the second fetch of a corrupt entry abandons the run with DRAM untouched, and the next learning job rebuilds it
+   * - ``rebuild_wrong_key``
+     - a corrupt entry whose key field is flipped as well, and the corrupt entry of another key that shares the address (``DEFECT_SIZE`` 4). Either is rebuilt for the learning job's key, a mask step of that key then decodes with the mask, and one of the other key finds no entry
+   * - ``rebuild_meets_lookup_prefetch``
+     - mask jobs, each with its prefetch and lookup, meet a rebuild from other slots: one while the learner's second fetch is held at its last beat, which must get MASK_BAD, or one just after that fetch has ended and before the commit, and one while the rebuilt entry's write response is held, which must wait and get the rebuilt entry. No read of the address may be issued meanwhile, so exactly two reads are seen. The last round answers the write with SLVERR, so both lookups must read the entry again and get MASK_BAD, and the next learning job rebuilds it again. The cache checker's ``line_unique`` assertion must stay quiet
    * - ``defect_hit_no_cycle``
      - with early termination off, a masked decode on a hit takes as many cycles from the last sense beat to the first output beat as the unmasked decode of the same planes
    * - ``defect_random``
@@ -274,7 +282,7 @@ The other top-level tests run at Z = 256 only, because their error rates and stu
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
-Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
+Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, the learner's second lookups of a corrupt entry counted with the lookups, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
 
 Two more checks run in every top-level test.
 

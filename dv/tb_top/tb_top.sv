@@ -884,6 +884,7 @@ module tb_top;
   `include "tests_paths.svh"
 `ifndef BS_GATE_LEVEL
   `include "tests_joins.svh"
+  `include "tests_rebuild.svh"
 `endif
 
   // TEST DISPATCH
