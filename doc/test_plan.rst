@@ -247,10 +247,10 @@ Top-level tests
      - reset with fills in flight, their remaining beats and a write response delivered after reset, then changed entries at the same addresses
    * - ``defect_prefetch_no_wait``, ``defect_fill_vs_hits``, ``defect_learner_bad_fill``
      - a prefetch of a filling entry never holds up a hit, fills that end during a run of hits, a learning job whose corrupt entry is rebuilt among misses into its set
-   * - ``rebuild_corrupt_entry``
-     - an entry corrupted in DRAM, by a flipped bit of the CRC-16, of the overflow count or of a slot beat, or by a failed form check (slot count, order, range, scan column), is rebuilt by a learning job on its codeword. The learner joins the prefetch's fill in odd rounds and reads the entry itself in even ones (two or three reads). ``DEFECT_REBUILDS`` must count each rebuild, and the entry in DRAM must be valid with a good CRC-16, the job's key, next scan column 1, overflow 0 and only the job's slots. A later mask step must hit the rebuilt line and decode with its mask. A last round whose job gives no evidence must write an entry with no slot
-   * - ``rebuild_bad_beat_no_rebuild``
-     - one flipped bit or one SLVERR beat on a fill of a good entry, at a chosen beat, on the fill the learner joined and on the fill a mask lookup joined. Nothing is rebuilt. After a flipped bit the learner's second read passes and it updates the entry, after SLVERR it abandons and DRAM holds the entry as placed, and a mask lookup that joined the fill gets MASK_BAD. A later mask step must decode with the entry's mask. Then SLVERR on the second fetch of a corrupt entry abandons the run with DRAM untouched, and the next learning job rebuilds it
+   * - ``rebuild_corrupt_entry``, ``rebuild_corrupt_entry_s2``
+     - an entry corrupted in DRAM, by a flipped bit of the CRC-16, of the overflow count or of a slot beat, or by a failed form check (slot count, order, range, scan column), is rebuilt by a learning job on its codeword. The learner joins the prefetch's fill in odd rounds and reads the entry itself in even ones (two or three reads). ``DEFECT_REBUILDS`` must count each rebuild, and the entry in DRAM must be valid with a good CRC-16, the job's key, next scan column 1, overflow 0 and only the job's slots at count 1 and age 0. A later mask step must hit the rebuilt line and decode with its mask. A last round whose job gives no evidence must write an entry with no slot
+   * - ``rebuild_bad_beat_no_rebuild``, ``rebuild_bad_beat_no_rebuild_s2``
+     - one flipped bit or one SLVERR beat on a fill of a good entry, at a chosen beat, on the fill the learner joined and on the fill a mask lookup joined. Nothing is rebuilt. ``DEFECT_BAD`` must count exactly the one fill. After a flipped bit the learner's second read passes and it updates the entry, every slot counted once more, after SLVERR it abandons and DRAM holds the entry as placed, and a mask lookup that joined the fill gets MASK_BAD. A later mask step must decode with the entry's mask. Then SLVERR on the second fetch of a corrupt entry abandons the run with DRAM untouched, and the next learning job rebuilds it
    * - ``rebuild_wrong_key``
      - a corrupt entry whose key field is flipped as well, and the corrupt entry of another key that shares the address (``DEFECT_SIZE`` 4). Either is rebuilt for the learning job's key, a mask step of that key then decodes with the mask, and one of the other key finds no entry
    * - ``rebuild_meets_lookup_prefetch``

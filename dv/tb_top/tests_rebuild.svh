@@ -57,15 +57,23 @@ endtask
 // alone.
 task automatic rebuild_put_damaged(input logic [29:0] key, input int unsigned position[$],
                                    input rebuild_damage_e kind, output entry_beats_t beats);
-  int unsigned beat;
+  logic [127:0] flip;
   beats = learn_encode(rebuild_old_entry(key, position));
   case (kind)
-    REBUILD_FLIP_CRC, REBUILD_FLIP_SLOT, REBUILD_FLIP_HEADER: begin
+    REBUILD_FLIP_CRC: begin
       learn_dram_put(key, beats);
-      beat = (kind == REBUILD_FLIP_SLOT) ? $urandom_range(ENTRY_BEATS - 1, 1) : 0;
-      rebuild_flip_stored(key, beat, (kind == REBUILD_FLIP_CRC) ? 128'(1) << (112 + $urandom_range(
-                          15)) : (kind == REBUILD_FLIP_HEADER) ? 128'(1) << (48 + $urandom_range(15
-                          )) : 128'(1) << $urandom_range(127), beats);
+      flip = 128'(1) << (112 + $urandom_range(15));
+      rebuild_flip_stored(key, 0, flip, beats);
+    end
+    REBUILD_FLIP_HEADER: begin
+      learn_dram_put(key, beats);
+      flip = 128'(1) << (48 + $urandom_range(15));
+      rebuild_flip_stored(key, 0, flip, beats);
+    end
+    REBUILD_FLIP_SLOT: begin
+      learn_dram_put(key, beats);
+      flip = 128'(1) << $urandom_range(127);
+      rebuild_flip_stored(key, $urandom_range(ENTRY_BEATS - 1, 1), flip, beats);
     end
     REBUILD_COUNT: defect_corrupt(beats, CORRUPT_COUNT);
     REBUILD_ORDER: defect_corrupt(beats, CORRUPT_ORDER);
@@ -102,8 +110,8 @@ task automatic rebuild_hold_next_read(input logic [39:0] address, input int unsi
   dram.hold_last[address] = 1'b1;
 endtask
 
-// The entry in DRAM after a rebuild: valid, a good CRC-16, the job's key, and exactly the wrong
-// cells of the page as new slots.
+// The entry in DRAM after a rebuild: valid, a good CRC-16, the job's key, next scan column 1, no
+// overflow, and exactly the wrong cells of the page as new slots.
 task automatic rebuild_expect_rebuilt(input logic [29:0] key, input int unsigned position[$],
                                       input string what);
   entry_beats_t  held;
@@ -122,12 +130,13 @@ task automatic rebuild_expect_rebuilt(input logic [29:0] key, input int unsigned
                  held
              ).name()
              ));
-  if (entry.count != position.size() || entry.overflow != 0)
+  if (entry.count != position.size() || entry.overflow != 0 || entry.next_column != 1)
     tb_error($sformatf(
-             "%s: %0d slots overflow %0d, expected the job's %0d slots alone",
+             "%s: %0d slots overflow %0d next column %0d, expected the job's %0d slots alone",
              what,
              entry.count,
              entry.overflow,
+             entry.next_column,
              position.size()
              ));
   foreach (position[i])
@@ -251,7 +260,9 @@ task automatic test_rebuild_bad_beat_no_rebuild();
   int           fault;
   int unsigned  beat;
   entry_beats_t beats;
+  entry_beats_t held;
   string        what;
+  logic [31:0]  bad_before;
   rebuild_setup();
   for (int round = 0; round < 8; round++) begin
     bit slverr = round % 2;
@@ -266,6 +277,7 @@ task automatic test_rebuild_bad_beat_no_rebuild();
         "%s on beat %0d of a fill %s", slverr ? "SLVERR" : "a flipped bit", beat,
         learner ? "the learner joined" : "a mask lookup joined");
     from = dram.read_log.size();
+    reg_read_ok(stat_register(STAT_DEFECT_BAD), bad_before);
     fault = dram.add_beat_fault(address, 0, beat, slverr ? '0 : rebuild_flip(beat), slverr);
     dram.hold_last[address] = 1'b1;
     if (learner) begin
@@ -292,8 +304,16 @@ task automatic test_rebuild_bad_beat_no_rebuild();
       joins_expect(index, STATUS_OK, 1'b0, 1'b1, 1'b0, what);
     end
     defect_expect_stat(STAT_DEFECT_REBUILDS, 0);
-    if (learner && !slverr) learn_expect_dram(key);
-    else rebuild_expect_untouched(key, beats, what);
+    defect_expect_stat(STAT_DEFECT_BAD, bad_before + 1);
+    if (learner && !slverr) begin
+      dram.peek_entry(address, held);
+      foreach (position[i])
+      learn_expect_slot(decode_entry(held), position[i], !learn_data_bit(key, position[i]), 2, 0, {
+                        what, ", the good entry updated"});
+      learn_expect_dram(key);
+    end else begin
+      rebuild_expect_untouched(key, beats, what);
+    end
     check_stats();
     rebuild_mask_step(key, {"mask step after ", what});
   end
