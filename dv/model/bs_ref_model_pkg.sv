@@ -366,7 +366,7 @@ package bs_ref_model_pkg;
     int unsigned    learn_runs;
     fetch_plan_t    fetch_plans[$];
     view_plan_t     view_plans[$];
-    longint unsigned learner_refetches;  // second fetches of a bad entry, each a DRAM read
+    longint unsigned learner_refetches;  // second lookups of a corrupt entry
 
     // STATISTICS
     longint unsigned stat[NUM_STATS];
