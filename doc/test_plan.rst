@@ -91,6 +91,8 @@ Learner tests
      - absent entries with and without evidence, an entry held by another key
    * - ``learn_unit_bad``
      - bad answers and present answers with a header out of range, both abandoned
+   * - ``learn_unit_rebuild``
+     - a corrupt answer fetched again: corrupt twice rebuilds from this job alone (with evidence, with none, with more than 64 positions, with a write error), corrupt then present or absent updates or abandons as usual, corrupt then an error abandons. Each lookup's second-fetch mark and the ``DEFECT_REBUILDS`` pulse are checked
    * - ``learn_unit_write_error``
      - an error response, then an OKAY one, with the learned flag and both statistics
    * - ``learn_unit_reliability``
@@ -98,7 +100,7 @@ Learner tests
    * - ``learn_unit_reset``
      - reset at six points of a job before its commit, then jobs that must match the model
    * - ``learn_unit_random``, ``learn_unit_random_init``
-     - random entries, planes, outcomes, delays and settings on fixed seeds, once from a random initial state
+     - random entries, planes, outcomes (corrupt once or twice among them), delays and settings on fixed seeds, once from a random initial state
    * - ``learn_unit_*_z16``, ``learn_unit_*_z32``
      - promotion, ageing, capacity, high columns, reliability and random runs with the learner built at Z = 16 and Z = 32, whose fixed cases keep their column and take their lane modulo Z
 
@@ -244,7 +246,15 @@ Top-level tests
    * - ``defect_reset``
      - reset with fills in flight, their remaining beats and a write response delivered after reset, then changed entries at the same addresses
    * - ``defect_prefetch_no_wait``, ``defect_fill_vs_hits``, ``defect_learner_bad_fill``
-     - a prefetch of a filling entry never holds up a hit, fills that end during a run of hits, a learning job whose entry is dropped among misses into its set
+     - a prefetch of a filling entry never holds up a hit, fills that end during a run of hits, a learning job whose corrupt entry is rebuilt among misses into its set
+   * - ``rebuild_corrupt_entry``, ``rebuild_corrupt_entry_s2``
+     - an entry corrupted in DRAM, by a flipped bit of the CRC-16, of the overflow count or of a slot beat, or by a failed form check (slot count, order, range, scan column), is rebuilt by a learning job on its codeword. The learner joins the prefetch's fill in odd rounds and reads the entry itself in even ones (two or three reads). ``DEFECT_REBUILDS`` must count each rebuild, and the entry in DRAM must be valid with a good CRC-16, the job's key, next scan column 1, overflow 0 and only the job's slots at count 1 and age 0. A later mask step must hit the rebuilt line and decode with its mask. A last round whose job gives no evidence must write an entry with no slot
+   * - ``rebuild_bad_beat_no_rebuild``, ``rebuild_bad_beat_no_rebuild_s2``
+     - one flipped bit or one SLVERR beat on a fill of a good entry, at a chosen beat, on the fill the learner joined and on the fill a mask lookup joined. Nothing is rebuilt. ``DEFECT_BAD`` must count exactly the one fill. After a flipped bit the learner's second read passes and it updates the entry, every slot counted once more, after SLVERR it abandons and DRAM holds the entry as placed, and a mask lookup that joined the fill gets MASK_BAD. A later mask step must decode with the entry's mask. Then SLVERR on the second fetch of a corrupt entry abandons the run with DRAM untouched, and the next learning job rebuilds it
+   * - ``rebuild_wrong_key``
+     - a corrupt entry whose key field is flipped as well, and the corrupt entry of another key that shares the address (``DEFECT_SIZE`` 4). Either is rebuilt for the learning job's key, a mask step of that key then decodes with the mask, and one of the other key finds no entry
+   * - ``rebuild_meets_lookup_prefetch``
+     - mask jobs, each with its prefetch and lookup, meet a rebuild from other slots: one while the learner's second fetch is held at its last beat, which must get MASK_BAD, or one just after that fetch has ended and before the commit, and one while the rebuilt entry's write response is held, which must wait and get the rebuilt entry. No read of the address may be issued meanwhile, so exactly two reads are seen. The last round answers the write with SLVERR, so both lookups must read the entry again and get MASK_BAD, and the next learning job rebuilds it again. The cache checker's ``line_unique`` assertion must stay quiet
    * - ``defect_hit_no_cycle``
      - with early termination off, a masked decode on a hit takes as many cycles from the last sense beat to the first output beat as the unmasked decode of the same planes
    * - ``defect_random``
@@ -274,7 +284,7 @@ The other top-level tests run at Z = 256 only, because their error rates and stu
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
-Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
+Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, the learner's second lookups of a corrupt entry counted with the lookups, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
 
 Two more checks run in every top-level test.
 
@@ -301,7 +311,7 @@ It prints the figures of every RTL file and of every cover point, and fails when
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 
-``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. A clean-clone run of ``.ci/run`` gave 100.0% of lines (1,456 of 1,456) and 99.7% of branches (1,155 of 1,159) over the RTL, with all 60 cover points hit. The branches not taken are an ``else`` of the register file's write decode, a condition of the matrix check's scan and one of the receiver's. The 22 lines of the constant functions that build the CRC-32 update matrices run only during elaboration, so they are in the exclusion file.
+``make coverage`` runs in CI right after ``make test``, so every CI run must hit every cover point of the table below and hold both figures at 90%. A clean-clone run of ``.ci/run`` gave 100.0% of lines (1,456 of 1,456) and 99.7% of branches (1,155 of 1,159) over the RTL, with all 60 cover points of the table as it then stood hit. The nine rebuild points were added after that run. The branches not taken are an ``else`` of the register file's write decode, a condition of the matrix check's scan and one of the receiver's. The 22 lines of the constant functions that build the CRC-32 update matrices run only during elaboration, so they are in the exclusion file.
 
 Cover points
 ------------
@@ -424,6 +434,16 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - a lookup hits the line the learner holds before its commit
    * - ``bs_defect_tags_cover.meet_reset_outstanding``
      - reset with a DRAM read or a write-back outstanding
+   * - ``bs_defect_tags_cover.rebuild_line``
+     - a corrupt second fetch of the learner leaves a rebuild line
+   * - ``bs_defect_tags_cover.rebuild_lookup_waits``
+     - a lookup joins a rebuild line
+   * - ``bs_defect_tags_cover.rebuild_prefetch_hit``
+     - a prefetch completes on a rebuild line
+   * - ``bs_defect_tags_cover.rebuild_write_error``
+     - the write-back of a rebuilt entry ends with an error response
+   * - ``bs_defect_tags_cover.meet_lookup_at_rebuild_end``
+     - a lookup in the cycle the corrupt second fetch ends finds the rebuild line
    * - ``bs_defect_cache_cover.axi_read_error``
      - an error response on a read beat
    * - ``bs_defect_cache_cover.axi_write_error``
@@ -436,6 +456,14 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - the list of new positions holds 64, which halts the scan
    * - ``bs_stuck_learner_cover.learn_overflow``
      - more than 64 positions meet in the merge, so the overflow count grows
+   * - ``bs_stuck_learner_cover.learn_second_fetch_passes``
+     - the second fetch of a corrupt entry is answered present or absent
+   * - ``bs_stuck_learner_cover.learn_second_fetch_error``
+     - the second fetch ends with an error response
+   * - ``bs_stuck_learner_cover.learn_rebuild``
+     - the second fetch is corrupt too and the learner rebuilds
+   * - ``bs_stuck_learner_cover.learn_rebuild_empty``
+     - a rebuild with no slot
 
 Deliberate test bugs
 --------------------
@@ -512,6 +540,8 @@ Defect-map cache tests
      - reset with reads and a write in flight, stray R and B after it, a lookup in the first cycle after reset
    * - ``cache_random``
      - a random mix of lookups, prefetches and learner transactions with corrupt entries and error responses, on fixed seeds and from a random start state
+   * - ``cache_rebuild``
+     - an entry corrupt in DRAM read twice by the learner and rebuilt, with a lookup and a prefetch of it waiting without a DRAM read until the write response, a bit flipped on the bus in the first read of a good entry (second read present, no rebuild line), an error response on the second read (abandoned, line not kept), a corrupt entry whose key field names another key rebuilt with no slot, and a second read through a slot's fill whose rebuild write fails (the slot gets MASK_BAD, the lookup on the rebuild line reads the entry again)
 
 Every test also checks the statistic pulses against the DRAM reads, and the bound checker watches the AXI handshakes, the line and register invariants, the owners of write-backs and every M-plane write.
 
@@ -551,6 +581,8 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
      - the learner's lookup and a prefetch into the same set are offered in one cycle with one way unpinned. The learner goes first and takes the way, and the prefetch, decided in the next cycle, is dropped.
    * - ``cache_meet_eight_mix``
      - three lookups, the learner and four prefetches take all eight miss-status registers, and a prefetch decided in the next cycle is dropped
+   * - ``cache_rebuild_meet``
+     - a lookup decided one cycle before, in and one cycle after the cycle the learner's corrupt second read ends. Before, it joins the fill and gets MASK_BAD. In and after, it waits on the rebuild line and gets the rebuilt entry. The entry is read twice in every case.
 
 Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. The fifteen live rows ran in about 30 seconds with two jobs, so the target is cheap enough for CI.
 
