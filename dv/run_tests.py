@@ -246,6 +246,7 @@ class Runner:
         self.build_seconds[build_key(test)] = seconds
         if code != 0:
             reason = "build time-out" if code is None else f"build failed, see {log.relative_to(self.root)}"
+            self.report_build(test, seconds, None, reason)
             return self.verilator_runs(group, None, reason)
         return [Task((0, 0, -source_weight(test.filelist)), lambda: self.compile(group, directory))]
 
@@ -253,17 +254,26 @@ class Runner:
         test = group[0]
         command = ["make", "-C", str(directory), "-f", f"V{test.top}.mk"]
         log = self.logs / f"{build_key(test)}.verilator_compile.log"
-        remaining = self.args.build_timeout - self.build_seconds[build_key(test)]
+        verilation = self.build_seconds[build_key(test)]
+        remaining = self.args.build_timeout - verilation
         code, _, seconds = run_command(command, log, max(remaining, 1.0), self.root,
                                        self.tokens.environment())
-        seconds += self.build_seconds[build_key(test)]
-        with self.print_lock:
-            print(f"{'BUILD':<6} {build_key(test):<32} {'verilator':<10} {seconds:7.1f} s", flush=True)
         binary = directory / "simulation"
         if code == 0 and binary.is_file():
+            self.report_build(test, verilation, seconds, "")
             return self.verilator_runs(group, binary, "")
         reason = "build time-out" if code is None else f"build failed, see {log.relative_to(self.root)}"
+        self.report_build(test, verilation, seconds, reason)
         return self.verilator_runs(group, None, reason)
+
+    def report_build(self, test, verilation, compile_seconds, reason):
+        total = verilation + (compile_seconds or 0.0)
+        parts = f"Verilation {verilation:.1f} s"
+        if compile_seconds is not None:
+            parts += f", compile {compile_seconds:.1f} s"
+        detail = f"  ({parts}{', ' + reason if reason else ''})"
+        with self.print_lock:
+            print(f"{'BUILD':<6} {build_key(test):<32} {'verilator':<10} {total:7.1f} s{detail}", flush=True)
 
     def verilator_runs(self, group, binary, reason):
         weight = source_weight(group[0].filelist)
