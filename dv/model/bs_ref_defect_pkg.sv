@@ -61,7 +61,10 @@ package bs_ref_defect_pkg;
     return crc;
   endfunction
 
+  // The CRC and the entry functions below are called from hundreds of places in the top-level
+  // tests, so each is compiled once by Verilator instead of inlined at every call.
   function automatic logic [15:0] entry_crc(entry_beats_t beats);
+    /*verilator no_inline_task*/
     logic [15:0] crc = 16'hFFFF;
     logic [7:0]  value;
     for (int b = 0; b < ENTRY_BEATS; b++) begin
@@ -83,6 +86,7 @@ package bs_ref_defect_pkg;
 
   // ENCODE AND DECODE
   function automatic defect_entry_t empty_entry(logic [KEY_W-1:0] key);
+    /*verilator no_inline_task*/
     defect_entry_t entry;
     entry.key = key;
     entry.valid = 1'b1;
@@ -113,6 +117,7 @@ package bs_ref_defect_pkg;
   function automatic void encode_entry(input defect_entry_t entry, output entry_beats_t beats,
                                        input bit keep_crc = 1'b0,
                                        input logic [15:0] crc_value = '0);
+    /*verilator no_inline_task*/
     foreach (beats[b]) beats[b] = '0;
     beats[0][29:0] = entry.key;
     beats[0][31] = entry.valid;
@@ -132,6 +137,7 @@ package bs_ref_defect_pkg;
   endfunction
 
   function automatic defect_entry_t decode_entry(entry_beats_t beats);
+    /*verilator no_inline_task*/
     defect_entry_t entry;
     logic [31:0]   word;
     entry.key = beats[0][29:0];

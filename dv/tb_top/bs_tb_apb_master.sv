@@ -51,147 +51,151 @@ module bs_tb_apb_master #(
   // sampled at the rising edge, which keeps the model free of races with the slave.
   realtime end_time = -1.0;
 
-  task automatic transfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
-                          input logic [3:0] strb, input bit at_release, output logic [31:0] rdata,
-                          output logic err);
-    int unsigned idle;
-    int unsigned waited;
-    int unsigned held;
-    bit          hung;
-    bit          cut;
+  // A module task is inlined by Verilator at every call, which made the transfer nine tenths of
+  // the top-level testbench's C++. A task of a class is compiled once, so the transfer lives in one.
+  class bus;
+    static task automatic transfer(
+        input bit write, input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
+        input bit at_release, output logic [31:0] rdata, output logic err);
+      int unsigned idle;
+      int unsigned waited;
+      int unsigned held;
+      bit          hung;
+      bit          cut;
 
-    // A transfer at release claims the first cycle after the next reset, whoever holds the bus.
-    // A transfer that sits in that reset gives the bus up and starts again after the claim.
-    if (at_release) begin
-      release_waiters++;
-      while (rst_n !== 1'b0) @(negedge clk);
-      while (rst_n !== 1'b1) @(negedge clk);
-      release_waiters--;
-      if (busy) protocol_error("bus still held in the first cycle after reset");
-      while (busy) @(negedge clk);
-      busy = 1'b1;
-    end
-
-    forever begin
-      if (!at_release) begin
-        while (busy || release_waiters != 0) @(negedge clk);
+      // A transfer at release claims the first cycle after the next reset, whoever holds the bus.
+      // A transfer that sits in that reset gives the bus up and starts again after the claim.
+      if (at_release) begin
+        release_waiters++;
+        while (rst_n !== 1'b0) @(negedge clk);
+        while (rst_n !== 1'b1) @(negedge clk);
+        release_waiters--;
+        if (busy) protocol_error("bus still held in the first cycle after reset");
+        while (busy) @(negedge clk);
         busy = 1'b1;
-        if ($realtime != end_time) @(negedge clk);
-        idle = (idle_max == 0) ? 0 : $urandom_range(idle_max);
-        while (idle > 0 && release_waiters == 0) begin
-          @(negedge clk);
-          idle--;
+      end
+
+      forever begin
+        if (!at_release) begin
+          while (busy || release_waiters != 0) @(negedge clk);
+          busy = 1'b1;
+          if ($realtime != end_time) @(negedge clk);
+          idle = (idle_max == 0) ? 0 : $urandom_range(idle_max);
+          while (idle > 0 && release_waiters == 0) begin
+            @(negedge clk);
+            idle--;
+          end
+          if (release_waiters != 0) begin
+            busy = 1'b0;
+            continue;
+          end
         end
-        if (release_waiters != 0) begin
+
+        // setup phase
+        psel = 1'b1;
+        penable = 1'b0;
+        pwrite = write;
+        paddr = addr;
+        pwdata = write ? data : 32'($urandom);
+        pstrb = write ? strb : 4'b0000;
+        pprot = 3'($urandom);
+        last_saw_reset = 1'b0;
+        cut = 1'b0;
+        @(posedge clk);
+        if (at_release) release_on_time = (rst_n === 1'b1) && low_before;
+        if (rst_n !== 1'b1) begin
+          last_saw_reset = 1'b1;
+          cut = !at_release && release_waiters != 0;
+        end
+        if (!cut) @(negedge clk);
+
+        // access phase
+        if (!cut) penable = 1'b1;
+        if (at_release) cut_by_reset = 1'b0;
+        waited = 0;
+        held = 0;
+        hung = 1'b0;
+        while (!cut) begin
+          @(posedge clk);
+          if (rst_n !== 1'b1) begin
+            last_saw_reset = 1'b1;
+            held++;
+            if (!at_release && release_waiters != 0) begin
+              cut = 1'b1;
+            end else if (held > RESET_LIMIT) begin
+              hung = 1'b1;
+              break;
+            end
+          end else if (pready === 1'b1) begin
+            break;
+          end else begin
+            waited++;
+            if (waited > WAIT_LIMIT) begin
+              hung = 1'b1;
+              break;
+            end
+          end
+        end
+
+        // The bus is dropped at the clock edge itself, in reset, so that it is free before the
+        // claimed cycle even when the reset lasts a single cycle.
+        if (cut) begin
+          cut_by_reset = 1'b1;
+          cancelled++;
+          psel = 1'b0;
+          penable = 1'b0;
           busy = 1'b0;
           continue;
         end
+        break;
       end
 
-      // setup phase
-      psel = 1'b1;
+      if (hung) begin
+        errors++;
+        $display("%0t apb: %0s 0x%04h not completed after %0d wait states", $time,
+                 write ? "write" : "read", addr, waited);
+        rdata = 'x;
+        err = 1'b1;
+      end else begin
+        rdata = prdata;
+        err = pslverr;
+      end
+      transfers++;
+      last_end_cycle = cycle;
+
+      // idle, with the bus lines left at random values
+      @(negedge clk);
+      psel = 1'b0;
       penable = 1'b0;
-      pwrite = write;
-      paddr = addr;
-      pwdata = write ? data : 32'($urandom);
-      pstrb = write ? strb : 4'b0000;
-      pprot = 3'($urandom);
-      last_saw_reset = 1'b0;
-      cut = 1'b0;
-      @(posedge clk);
-      if (at_release) release_on_time = (rst_n === 1'b1) && low_before;
-      if (rst_n !== 1'b1) begin
-        last_saw_reset = 1'b1;
-        cut = !at_release && release_waiters != 0;
-      end
-      if (!cut) @(negedge clk);
-
-      // access phase
-      if (!cut) penable = 1'b1;
-      if (at_release) cut_by_reset = 1'b0;
-      waited = 0;
-      held = 0;
-      hung = 1'b0;
-      while (!cut) begin
-        @(posedge clk);
-        if (rst_n !== 1'b1) begin
-          last_saw_reset = 1'b1;
-          held++;
-          if (!at_release && release_waiters != 0) begin
-            cut = 1'b1;
-          end else if (held > RESET_LIMIT) begin
-            hung = 1'b1;
-            break;
-          end
-        end else if (pready === 1'b1) begin
-          break;
-        end else begin
-          waited++;
-          if (waited > WAIT_LIMIT) begin
-            hung = 1'b1;
-            break;
-          end
-        end
-      end
-
-      // The bus is dropped at the clock edge itself, in reset, so that it is free before the
-      // claimed cycle even when the reset lasts a single cycle.
-      if (cut) begin
-        cut_by_reset = 1'b1;
-        cancelled++;
-        psel = 1'b0;
-        penable = 1'b0;
-        busy = 1'b0;
-        continue;
-      end
-      break;
-    end
-
-    if (hung) begin
-      errors++;
-      $display("%0t apb: %0s 0x%04h not completed after %0d wait states", $time,
-               write ? "write" : "read", addr, waited);
-      rdata = 'x;
-      err = 1'b1;
-    end else begin
-      rdata = prdata;
-      err = pslverr;
-    end
-    transfers++;
-    last_end_cycle = cycle;
-
-    // idle, with the bus lines left at random values
-    @(negedge clk);
-    psel = 1'b0;
-    penable = 1'b0;
-    pwrite = 1'($urandom);
-    paddr = 16'($urandom);
-    pwdata = 32'($urandom);
-    pstrb = 4'($urandom);
-    end_time = $realtime;
-    busy = 1'b0;
-  endtask
+      pwrite = 1'($urandom);
+      paddr = 16'($urandom);
+      pwdata = 32'($urandom);
+      pstrb = 4'($urandom);
+      end_time = $realtime;
+      busy = 1'b0;
+    endtask
+  endclass
 
   task automatic write(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb,
                        output logic err);
     logic [31:0] unused;
-    transfer(1'b1, addr, data, strb, 1'b0, unused, err);
+    bus::transfer(1'b1, addr, data, strb, 1'b0, unused, err);
   endtask
 
   task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic err);
-    transfer(1'b0, addr, 32'h0, 4'h0, 1'b0, data, err);
+    bus::transfer(1'b0, addr, 32'h0, 4'h0, 1'b0, data, err);
   endtask
 
   // Waits for the next reset and starts the transfer in the first cycle after it.
   task automatic write_at_release(input logic [15:0] addr, input logic [31:0] data,
                                   input logic [3:0] strb, output logic err);
     logic [31:0] unused;
-    transfer(1'b1, addr, data, strb, 1'b1, unused, err);
+    bus::transfer(1'b1, addr, data, strb, 1'b1, unused, err);
   endtask
 
   task automatic read_at_release(input logic [15:0] addr, output logic [31:0] data,
                                  output logic err);
-    transfer(1'b0, addr, 32'h0, 4'h0, 1'b1, data, err);
+    bus::transfer(1'b0, addr, 32'h0, 4'h0, 1'b1, data, err);
   endtask
 
   task automatic wait_cycles(input int unsigned count);
