@@ -29,12 +29,16 @@ TEST_TIMEOUT ?= 300
 BUILD_TIMEOUT ?= 1800
 # Testbench warnings do not stop a test build, because make lint holds the shipped RTL to -Wall.
 # The test runner compiles the C++ itself on its own job pool, so these options stop at Verilation.
+# Verilator inlines every testbench task at each call, so a top-level test body becomes one function
+# of up to 40,000 lines. The lifetime passes, whose time grows steeply with a function's length,
+# took over 80% of the top-level Verilation on these and removed almost nothing, so they are off.
 VERILATOR_TEST_FLAGS ?= --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -Wno-fatal
+  -Wno-fatal -fno-life -fno-life-post
 ONLY ?=
 VERILATOR_COVERAGE ?= verilator_coverage
-# The Verilator half of make test is built with coverage and keeps one data file a run.
-COVERAGE_FLAGS ?= --coverage-line --coverage-user
+# The Verilator half of make test is built with coverage and keeps one data file a run. Points are
+# placed in the RTL and the cover modules only, the files that make coverage counts.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage_scope.vlt
 COVERAGE_DATA = $(BUILD)/test/coverage
 
 # TEST INPUTS
