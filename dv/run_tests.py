@@ -15,6 +15,10 @@ import time
 from dataclasses import dataclass, field
 from pathlib import Path
 
+# Each Verilator build is compiled in at least this many C++ units, so that a unit of the top-level
+# build stays at a few MB on two cores as on eight, and its compile can take every free job.
+OUTPUT_GROUPS = 16
+
 PASSED_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAILED_LINE = re.compile(r"^\s*TEST FAILED", re.MULTILINE)
 
@@ -192,6 +196,9 @@ class Runner:
         self.print_lock = threading.Lock()
         self.results = []
         self.build_seconds = {}
+        self.builds = []  # Verilator builds not yet started, the largest first
+        self.compiles = 0  # compiles waiting or running
+        self.compile_lock = threading.Lock()
 
     def report(self, test, simulator, outcome):
         with self.print_lock:
@@ -239,7 +246,8 @@ class Runner:
         directory = self.build / "verilator" / build_key(test)
         directory.mkdir(parents=True, exist_ok=True)
         command = [self.args.verilator, *shlex.split(self.args.verilator_flags),
-                   "--output-groups", str(self.args.jobs), "-Mdir", str(directory), "-o", "simulation",
+                   "--output-groups", str(max(self.args.jobs, OUTPUT_GROUPS)), "-Mdir", str(directory),
+                   "-o", "simulation",
                    "--top-module", test.top, *self.args.waivers, "-f", test.filelist]
         log = self.logs / f"{build_key(test)}.verilator_build.log"
         code, _, seconds = run_command(command, log, self.args.build_timeout, self.root)
@@ -247,24 +255,36 @@ class Runner:
         if code != 0:
             reason = "build time-out" if code is None else f"build failed, see {log.relative_to(self.root)}"
             self.report_build(test, seconds, None, reason)
-            return self.verilator_runs(group, None, reason)
+            return self.verilator_runs(group, None, reason) + self.next_build()
+        with self.compile_lock:
+            self.compiles += 1
         return [Task((0, 0, -source_weight(test.filelist)), lambda: self.compile(group, directory))]
 
     def compile(self, group, directory):
         test = group[0]
-        command = ["make", "-C", str(directory), "-f", f"V{test.top}.mk"]
+        command = ["make", "-C", str(directory), "-f", f"V{test.top}.mk", *shlex.split(self.args.make_options)]
         log = self.logs / f"{build_key(test)}.verilator_compile.log"
         verilation = self.build_seconds[build_key(test)]
         remaining = self.args.build_timeout - verilation
-        code, _, seconds = run_command(command, log, max(remaining, 1.0), self.root,
-                                       self.tokens.environment())
+        try:
+            code, _, seconds = run_command(command, log, max(remaining, 1.0), self.root,
+                                           self.tokens.environment())
+        finally:
+            with self.compile_lock:
+                self.compiles -= 1
         binary = directory / "simulation"
         if code == 0 and binary.is_file():
             self.report_build(test, verilation, seconds, "")
-            return self.verilator_runs(group, binary, "")
+            return self.verilator_runs(group, binary, "") + self.next_build()
         reason = "build time-out" if code is None else f"build failed, see {log.relative_to(self.root)}"
         self.report_build(test, verilation, seconds, reason)
-        return self.verilator_runs(group, None, reason)
+        return self.verilator_runs(group, None, reason) + self.next_build()
+
+    def next_build(self):
+        if not self.builds:
+            return []
+        group = self.builds.pop(0)
+        return [Task((0, 1, -source_weight(group[0].filelist)), lambda: self.verilate(group))]
 
     def report_build(self, test, verilation, compile_seconds, reason):
         total = verilation + (compile_seconds or 0.0)
@@ -304,6 +324,11 @@ class Runner:
         first, because the top-level one is the longest chain of the run, then the first run of
         each simulator group, which fills its build cache, then the other runs, those of the largest
         testbenches first.
+
+        The Verilator builds run one at a time, the largest first, and no run starts while a
+        compile is going, so that each build has every job that its compile can use. A build's
+        time limit then holds on few cores too, where two top-level builds side by side, each
+        sharing its jobs with the runs, would take nearly twice as long each.
         """
         groups = {}
         for test in tests:
@@ -316,10 +341,12 @@ class Runner:
 
         for group in groups.values():
             weight = source_weight(group[0].filelist)
-            if "verilator" in self.args.simulators:
-                push(Task((0, 1, -weight), lambda group=group: self.verilate(group)))
             if "sim" in self.args.simulators:
                 push(Task((1, -weight), lambda group=group: self.simulator_group(group)))
+        if "verilator" in self.args.simulators:
+            self.builds = sorted(groups.values(), key=lambda group: -source_weight(group[0].filelist))
+            for task in self.next_build():
+                push(task)
 
         self.tokens = Tokens(self.args.jobs, self.build)
         running = {}
@@ -327,6 +354,8 @@ class Runner:
             with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
                 while queue or running:
                     while queue:
+                        if self.compiles and queue[0][0][0] != 0:
+                            break
                         token = self.tokens.take()
                         if token is None:
                             break
@@ -353,6 +382,8 @@ def main():
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-flags", default="--main --exe --timing --assert",
                         help="Verilation options without --build, which the runner does itself")
+    parser.add_argument("--make-options", default="",
+                        help="variables for the make that compiles each Verilator build, such as OPT_FAST=-O1")
     parser.add_argument("--waivers", nargs="*", default=["rtl/lint_waivers.vlt"])
     parser.add_argument("--simulators", default="sim,verilator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
