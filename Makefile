@@ -40,6 +40,9 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # placed in the RTL and the cover modules only, the files that make coverage counts.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage_scope.vlt
 COVERAGE_DATA = $(BUILD)/test/coverage
+# At -O1 the test bodies compile in about 40% of their time at Verilator's -Os, while the RTL's
+# evaluation compiles in the same time as at -Os and is optimized alike.
+VERILATOR_MAKE_OPTIONS ?= OPT_FAST=-O1
 
 # TEST INPUTS
 # The testbenches read the codeword pool from this path unless a +POOL= plusarg names another.
@@ -152,7 +155,7 @@ test: $(CODE_POOL) $(REDUCED_POOLS)
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
 	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)' \
-	  --coverage-dir $(COVERAGE_DATA)
+	  --coverage-dir $(COVERAGE_DATA) --make-options '$(VERILATOR_MAKE_OPTIONS)'
 
 # SYNTHESIS
 synth:
