@@ -466,29 +466,49 @@ module tb_top;
     apb_lock = 1'b1;
   endtask
 
+  // The accesses are tasks of a class, which Verilator compiles once instead of inlining them at
+  // each of the tests' calls.
+  class reg_access;
+    static task automatic write(input logic [15:0] addr, input logic [31:0] data, output logic err);
+      lock_apb();
+      apb.write(addr, data, 4'hF, err);
+      apb_lock = 1'b0;
+    endtask
+
+    static task automatic read(input logic [15:0] addr, output logic [31:0] data, output logic err);
+      lock_apb();
+      apb.read(addr, data, err);
+      apb_lock = 1'b0;
+    endtask
+
+    static task automatic write_ok(input logic [15:0] addr, input logic [31:0] data);
+      logic err;
+      write(addr, data, err);
+      if (err !== 1'b0)
+        tb_error($sformatf("APB write 0x%04h = 0x%08h ended with pslverr", addr, data));
+    endtask
+
+    static task automatic read_ok(input logic [15:0] addr, output logic [31:0] data);
+      logic err;
+      read(addr, data, err);
+      if (err !== 1'b0) tb_error($sformatf("APB read 0x%04h ended with pslverr", addr));
+    endtask
+  endclass
+
   task automatic reg_write(input logic [15:0] addr, input logic [31:0] data, output logic err);
-    lock_apb();
-    apb.write(addr, data, 4'hF, err);
-    apb_lock = 1'b0;
+    reg_access::write(addr, data, err);
   endtask
 
   task automatic reg_read(input logic [15:0] addr, output logic [31:0] data, output logic err);
-    lock_apb();
-    apb.read(addr, data, err);
-    apb_lock = 1'b0;
+    reg_access::read(addr, data, err);
   endtask
 
   task automatic reg_write_ok(input logic [15:0] addr, input logic [31:0] data);
-    logic err;
-    reg_write(addr, data, err);
-    if (err !== 1'b0)
-      tb_error($sformatf("APB write 0x%04h = 0x%08h ended with pslverr", addr, data));
+    reg_access::write_ok(addr, data);
   endtask
 
   task automatic reg_read_ok(input logic [15:0] addr, output logic [31:0] data);
-    logic err;
-    reg_read(addr, data, err);
-    if (err !== 1'b0) tb_error($sformatf("APB read 0x%04h ended with pslverr", addr));
+    reg_access::read_ok(addr, data);
   endtask
 
   // MATRIX
