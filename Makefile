@@ -40,9 +40,11 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # placed in the RTL and the cover modules only, the files that make coverage counts.
 COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage_scope.vlt
 COVERAGE_DATA = $(BUILD)/test/coverage
-# At -O1 the test bodies compile in about 40% of their time at Verilator's -Os, while the RTL's
-# evaluation compiles in the same time as at -Os and is optimized alike.
+# At -O1 the RTL's evaluation compiles in the same time as at Verilator's -Os and is optimized
+# alike. The test bodies, which run once a test and make most of the top-level build's C++,
+# compile in a sixth of their -Os time at -O0.
 VERILATOR_MAKE_OPTIONS ?= OPT_FAST=-O1
+VERILATOR_BODY_MAKE_OPTIONS ?= OPT_FAST=-O0
 
 # TEST INPUTS
 # The testbenches read the codeword pool from this path unless a +POOL= plusarg names another.
@@ -155,7 +157,8 @@ test: $(CODE_POOL) $(REDUCED_POOLS)
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
 	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)' \
-	  --coverage-dir $(COVERAGE_DATA) --make-options '$(VERILATOR_MAKE_OPTIONS)'
+	  --coverage-dir $(COVERAGE_DATA) --make-options '$(VERILATOR_MAKE_OPTIONS)' \
+	  --body-make-options '$(VERILATOR_BODY_MAKE_OPTIONS)'
 
 # SYNTHESIS
 synth:

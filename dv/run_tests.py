@@ -260,9 +260,39 @@ class Runner:
             self.compiles += 1
         return [Task((0, 0, -source_weight(test.filelist)), lambda: self.compile(group, directory))]
 
+    def body_makefile(self, directory, top):
+        """A makefile that compiles the C++ units holding only test bodies with the options of
+        --body-make-options, and every other unit as the build's own makefile does.
+
+        A test body is an initial block with timing, which Verilator makes one coroutine with every
+        task inlined. It runs once a test, so its units, most of the top-level build, need no
+        optimization, while the units of the RTL's evaluation keep it.
+        """
+        makefile = f"V{top}.mk"
+        settings = [word.split("=", 1) for word in shlex.split(self.args.body_make_options)]
+        if not settings:
+            return makefile
+        definition = re.compile(r"^(?:VlCoroutine|void|\w[\w<>:, ]*) (\w+)\(.*\) \{$", re.M)
+        bodies = []
+        for unit in sorted(directory.glob(f"V{top}_vm_classes_*.cpp")):
+            if "_Slow" in unit.name:
+                continue
+            names = []
+            for part in re.findall(r'^#include "([^"]+\.cpp)"', unit.read_text(), re.M):
+                names.extend(definition.findall((directory / part).read_text(errors="replace")))
+            if names and all("_eval_initial__TOP__Vtiming" in name for name in names):
+                bodies.append(unit.with_suffix(".o").name)
+        if not bodies:
+            return makefile
+        lines = [f"include {makefile}"]
+        lines += [f"{' '.join(bodies)}: override {name} := {value}" for name, value in settings]
+        (directory / "test_bodies.mk").write_text("\n".join(lines) + "\n")
+        return "test_bodies.mk"
+
     def compile(self, group, directory):
         test = group[0]
-        command = ["make", "-C", str(directory), "-f", f"V{test.top}.mk", *shlex.split(self.args.make_options)]
+        command = ["make", "-C", str(directory), "-f", self.body_makefile(directory, test.top),
+                   *shlex.split(self.args.make_options)]
         log = self.logs / f"{build_key(test)}.verilator_compile.log"
         verilation = self.build_seconds[build_key(test)]
         remaining = self.args.build_timeout - verilation
@@ -384,6 +414,8 @@ def main():
                         help="Verilation options without --build, which the runner does itself")
     parser.add_argument("--make-options", default="",
                         help="variables for the make that compiles each Verilator build, such as OPT_FAST=-O1")
+    parser.add_argument("--body-make-options", default="",
+                        help="variables for the C++ units that hold only test bodies, such as OPT_FAST=-O0")
     parser.add_argument("--waivers", nargs="*", default=["rtl/lint_waivers.vlt"])
     parser.add_argument("--simulators", default="sim,verilator")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
