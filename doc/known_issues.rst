@@ -25,7 +25,7 @@ Verification weaknesses
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
 - Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. ``make gate-sim`` passed on a Z = 16 netlist synthesized from the RTL before the column-weight rule, the scheduler's lookup fix and the review's module splits, and was not run again on the final RTL. The synthesized netlist of ``top_z16`` has no equivalence proof, because a 1,500 s run of the proof gave no answer.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
-- CI time is measured only on this 8-core machine (30 minutes for ``.ci/run`` with other work beside it). On 2 cores it is estimated at about 102 minutes from the CPU totals, not measured. There the top-level Verilator build may exceed ``BUILD_TIMEOUT`` (1,800 s), and the scheduler's ownership proof, whose pdr takes 8 to 20 minutes here, runs on a single job beside the tests.
+- CI time is measured only on this 8-core machine, and not yet with the present Verilator builds. On 2 cores it is estimated at about 70 minutes from the CPU totals, not measured. The estimate takes a top-level Verilator build at about 12 CPU minutes (34 s of Verilation, the compile estimated from single C++ units) against about 47 before, when a clean-clone run timed out both top-level builds. The runner gives each build every job in turn, so a top-level build should end in about 10 of its 30 minutes on 2 cores. The scheduler's ownership proof, whose pdr takes 8 to 20 minutes here, runs on a single job beside the tests.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
 
 Design weaknesses

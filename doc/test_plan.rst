@@ -674,7 +674,7 @@ Running the tests in CI
 
 CI runs two sides at once. The foreground runs ``make test``, ``make mutants`` and ``make mutants-equiv`` with every job. The background runs ``make lint``, ``make elab`` and ``make formal`` with a quarter of the jobs (at least one), because they need nothing from the tests and the scheduler's ownership proof holds one core for over ten minutes. The background log is printed after the foreground's.
 
-``make test`` takes its work from one pool of ``JOBS`` jobs. A Verilator build is Verilated on one job, and its C++ is then compiled by make on a jobserver that the test runner shares with the runs, so a compile takes the jobs that no run wants and ``make test`` never runs more than ``JOBS`` processes at once. Builds are queued first, the largest testbench first, then the first simulator run of each testbench, which fills its build cache, then the other runs, those of the largest testbenches first.
+``make test`` takes its work from one pool of ``JOBS`` jobs. A Verilator build is Verilated on one job, and its C++ is then compiled by make on a jobserver that the test runner shares with the runs, so ``make test`` never runs more than ``JOBS`` processes at once. The Verilator builds run one at a time, the largest testbench first, and no run starts while a build compiles, so each compile gets every job that it can use and each build keeps its own ``BUILD_TIMEOUT`` on two cores as on eight. Beside the builds go the first simulator run of each testbench, which fills its build cache, then the other runs, those of the largest testbenches first. The runner prints each build's Verilation and compile times on its ``BUILD`` line.
 
 A CPU figure below is the user and system time of the processes, which we give where we could, because the machine is shared and its wall times are inflated.
 
@@ -701,7 +701,7 @@ A CPU figure below is the user and system time of the processes, which we give w
      - 541 s wall (``job_scheduler-order`` 260 s, ``job_scheduler-lookup`` 198 s)
      - ``make formal``
    * - Verilation of ``tb_top`` with coverage, one thread
-     - 229 s CPU, 132 MB of C++
+     - 34 s CPU, 46 MB of C++ (334 s and 139 MB with the lifetime passes, the testbench's coverage points and the APB transfer inlined at every call)
      - one build with the options of ``make test``
    * - simulator runs of 14 long tests (the mutants' tests, ``flow_stress``, ``flow_gaussian``, ``throughput_top``, ``defect_random``, ``dec_throughput``)
      - 217 s CPU in all, ``defect_random`` the longest at 39 s
@@ -722,7 +722,7 @@ A CPU figure below is the user and system time of the processes, which we give w
      - 645 partitions, three of them timed at 0.05 s CPU or less each, and 511 passed in 8.7 min wall on one job (not run to the end)
      - ``make mutants-equiv``
 
-Most of the top-level build's C++ is testbench code. Verilator inlines the testbench tasks at every call, so each test body becomes one coroutine of up to 2.7 MB, and the Z = 16 build carries the same testbench. A full compile of the top-level build has not been timed on its own.
+Most of the top-level build's C++ is still testbench code, because Verilator inlines the testbench's module tasks and functions at every call, and the Z = 16 build carries the same testbench. The APB transfer, which made 24,846 of the build's 27,660 clock waits, and the register accesses are now class tasks, which are compiled once, and the reference model's entry functions are not inlined. Verilator's lifetime passes took 278 s of the 334 s of the old Verilation in the inlined test bodies and are turned off. Compiled alone, the largest test file of the old build took 150 s at ``-Os``, 62 s at ``-O1`` and 25 s at ``-O0``, and a file of the RTL's evaluation 21 s, 21 s and 12 s. The builds are therefore compiled at ``-O1``, and the C++ units that hold only test bodies, which run once a test, at ``-O0``.
 
 We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The total is about 204 CPU minutes: 150 for ``make test``, about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11 and which together took at most 4 minutes of wall time on 8 cores in the last CI run, and 2 for lint and elaboration. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and the top-level Verilation followed by its compile and runs in the foreground.
 
