@@ -724,12 +724,12 @@ A CPU figure below is the user and system time of the processes, which we give w
 
 Most of the top-level build's C++ is still testbench code, because Verilator inlines the testbench's module tasks and functions at every call, and the Z = 16 build carries the same testbench. The APB transfer, which made 24,846 of the build's 27,660 clock waits, and the register accesses are now class tasks, which are compiled once, and the reference model's entry functions are not inlined. Verilator's lifetime passes took 278 s of the 334 s of the old Verilation in the inlined test bodies and are turned off. Compiled alone, the largest test file of the old build took 150 s at ``-Os``, 62 s at ``-O1`` and 25 s at ``-O0``, and a file of the RTL's evaluation 21 s, 21 s and 12 s. The builds are therefore compiled at ``-O1``, and the C++ units that hold only test bodies, which run once a test, at ``-O0``.
 
-We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The total is about 204 CPU minutes: 150 for ``make test``, about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11 and which together took at most 4 minutes of wall time on 8 cores in the last CI run, and 2 for lint and elaboration. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and the top-level Verilation followed by its compile and runs in the foreground.
+We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
-- On 8 cores the estimate is about 26 minutes, and we allow 30 for the tails of both sides.
-- On 2 cores it is about 102 minutes, under the 120-minute limit but with little margin. The top-level build there has two jobs at most, shared with the other top-level build and the runs, and ``BUILD_TIMEOUT`` (1,800 s) covers its Verilation and compile together. Whether it ends within that limit on 2 cores has not been measured.
+- On 8 cores the estimate is about 20 minutes.
+- On 2 cores it is about 70 minutes. Each build there has both jobs of the foreground, shared only with the background's one job, so a top-level build should take about 10 minutes of its 30-minute ``BUILD_TIMEOUT``.
 
-The figures of ``make test`` on 8 cores and of the ownership proof come from the last CI run, which ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. The two estimates have not yet been checked by a CI run with the new schedule.
+The figures of the old ``make test`` and of the ownership proof come from the last CI run that ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. Neither estimate has been checked by a CI run with the present builds.
 
 Targets
 -------
