@@ -291,12 +291,12 @@ class Runner:
 
     def compile(self, group, directory):
         test = group[0]
-        command = ["make", "-C", str(directory), "-f", self.body_makefile(directory, test.top),
-                   *shlex.split(self.args.make_options)]
         log = self.logs / f"{build_key(test)}.verilator_compile.log"
         verilation = self.build_seconds[build_key(test)]
         remaining = self.args.build_timeout - verilation
         try:
+            command = ["make", "-C", str(directory), "-f", self.body_makefile(directory, test.top),
+                       *shlex.split(self.args.make_options)]
             code, _, seconds = run_command(command, log, max(remaining, 1.0), self.root,
                                            self.tokens.environment())
         finally:
