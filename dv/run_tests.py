@@ -273,6 +273,9 @@ class Runner:
         if not settings:
             return makefile
         definition = re.compile(r"^(?:VlCoroutine|void|\w[\w<>:, ]*) (\w+)\(.*\) \{$", re.M)
+        # A testbench module that is not inlined into the top, such as one holding a class, puts its
+        # name between the two parts.
+        body = re.compile(r"_eval_initial__TOP__(\w+__)?Vtiming")
         bodies = []
         for unit in sorted(directory.glob(f"V{top}_vm_classes_*.cpp")):
             if "_Slow" in unit.name:
@@ -280,7 +283,7 @@ class Runner:
             names = []
             for part in re.findall(r'^#include "([^"]+\.cpp)"', unit.read_text(), re.M):
                 names.extend(definition.findall((directory / part).read_text(errors="replace")))
-            if names and all("_eval_initial__TOP__Vtiming" in name for name in names):
+            if names and all(body.search(name) for name in names):
                 bodies.append(unit.with_suffix(".o").name)
         if not bodies:
             return makefile
