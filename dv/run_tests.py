@@ -288,7 +288,10 @@ class Runner:
         if not bodies:
             return makefile
         lines = [f"include {makefile}"]
-        lines += [f"{' '.join(bodies)}: override {name} := {value}" for name, value in settings]
+        lines += [f"{' '.join(bodies)}: private override {name} := {value}" for name, value in settings]
+        # The precompiled header holds the build's own options, which the compiler refuses at
+        # another optimization level, so these units read the headers themselves.
+        lines.append(f"{' '.join(bodies)}: private override VK_PCH_I_FAST :=")
         (directory / "test_bodies.mk").write_text("\n".join(lines) + "\n")
         return "test_bodies.mk"
 
