@@ -29,13 +29,22 @@ TEST_TIMEOUT ?= 300
 BUILD_TIMEOUT ?= 1800
 # Testbench warnings do not stop a test build, because make lint holds the shipped RTL to -Wall.
 # The test runner compiles the C++ itself on its own job pool, so these options stop at Verilation.
+# Verilator inlines every testbench task at each call, so a top-level test body becomes one function
+# of up to 40,000 lines. The lifetime passes, whose time grows steeply with a function's length,
+# took over 80% of the top-level Verilation on these and removed almost nothing, so they are off.
 VERILATOR_TEST_FLAGS ?= --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -Wno-fatal
+  -Wno-fatal -fno-life -fno-life-post
 ONLY ?=
 VERILATOR_COVERAGE ?= verilator_coverage
-# The Verilator half of make test is built with coverage and keeps one data file a run.
-COVERAGE_FLAGS ?= --coverage-line --coverage-user
+# The Verilator half of make test is built with coverage and keeps one data file a run. Points are
+# placed in the RTL and the cover modules only, the files that make coverage counts.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage_scope.vlt
 COVERAGE_DATA = $(BUILD)/test/coverage
+# At -O1 the RTL's evaluation compiles in the same time as at Verilator's -Os and is optimized
+# alike. The test bodies, which run once a test and make most of the top-level build's C++,
+# compile in a sixth of their -Os time at -O0.
+VERILATOR_MAKE_OPTIONS ?= OPT_FAST=-O1
+VERILATOR_BODY_MAKE_OPTIONS ?= OPT_FAST=-O0
 
 # TEST INPUTS
 # The testbenches read the codeword pool from this path unless a +POOL= plusarg names another.
@@ -148,7 +157,8 @@ test: $(CODE_POOL) $(REDUCED_POOLS)
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
 	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)' \
-	  --coverage-dir $(COVERAGE_DATA)
+	  --coverage-dir $(COVERAGE_DATA) --make-options '$(VERILATOR_MAKE_OPTIONS)' \
+	  --body-make-options '$(VERILATOR_BODY_MAKE_OPTIONS)'
 
 # SYNTHESIS
 synth:
