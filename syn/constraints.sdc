@@ -3,7 +3,11 @@
 set clock_period 2083
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold compares a launch and a capture on the same clock edge, so the period jitter that the setup
+# figure holds does not apply to it, and once the tree is built its skew is in the propagated clock.
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port delays are given against a virtual copy of the clock. The neighbours' flops and the reset
 # synchronizer hang on the same clock tree as the block's own, so the layout gives the copy the
@@ -11,7 +15,8 @@ set_clock_uncertainty 50 [get_clocks clk]
 # the whole tree's depth in hold padding and would gain it as setup time, and the reverse at the
 # outputs. Before the tree is built the two clocks are the same.
 create_clock -name clk_ports -period $clock_period
-set_clock_uncertainty 50 [get_clocks clk_ports]
+set_clock_uncertainty -setup 50 [get_clocks clk_ports]
+set_clock_uncertainty -hold 20 [get_clocks clk_ports]
 
 # PORT DELAYS
 # Every port has a late (max, setup) and an early (min, hold) figure. The early input figure is
