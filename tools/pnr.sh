@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
-# Usage: tools/pnr.sh NAME TOP Z OUT_DIR CORES [STEPS]
+# Usage: tools/pnr.sh NAME TOP Z OUT_DIR CORES [STEPS] [SETTINGS]
 # Synthesis, the OpenROAD flow on laypnr, the layout checks and the eqcheck proof of one build. STEPS
-# (default "synth layout proof") reruns later steps on an earlier run's files.
+# (default "synth layout proof") reruns later steps on an earlier run's files. SETTINGS is a comma
+# list of NAME=VALUE, each a parameter of the top, or a define where the name starts with +.
 set -euo pipefail
 
 name=$1
@@ -10,6 +11,7 @@ size=$3
 out_dir=$4
 cores=$5
 steps=${6:-synth layout proof}
+settings=${7:-}
 
 step() {
   [[ " $steps " == *" $1 "* ]]
@@ -17,6 +19,15 @@ step() {
 
 repo=$(pwd -P)
 list=rtl/$top.f
+[ -f "$list" ] || [ ! -f "rtl/$top.sv" ] || list=rtl/$top.sv
+synth_options=(-define "BS_Z=$size")
+IFS=, read -r -a setting_list <<< "$settings"
+for setting in "${setting_list[@]}"; do
+  case $setting in
+    +*) synth_options+=(-define "${setting#+}") ;;
+    ?*) synth_options+=(-parameter "$setting") ;;
+  esac
+done
 for tool in gatesyn laypnr eqcheck; do
   command -v "$tool" >/dev/null || { echo "pnr $name: $tool not found" >&2; exit 1; }
 done
@@ -45,11 +56,11 @@ elapsed() {
 # SYNTHESIS
 if step synth; then
 echo "pnr $name: synthesis of $top at Z = $size"
-gatesyn tools/synth.tcl "$top" "$list" "$synth_dir" syn/constraints.sdc "$cores" -define "BS_Z=$size" -proof \
+gatesyn tools/synth.tcl "$top" "$list" "$synth_dir" syn/constraints.sdc "$cores" "${synth_options[@]}" -proof \
   > "$out_dir/synth.log" 2>&1 || { tail -20 "$out_dir/synth.log"; exit 1; }
 elapsed synthesis
 {
-  echo "build $name: $top at Z = $size"
+  echo "build $name: $top at Z = $size${settings:+, $settings}"
   sed -n 's/^cells /synthesized cells: /p; s/^macros /macros: /p; s/^worst_setup_slack_ps /synthesis worst setup slack, slow corner: /p' \
     "$synth_dir/summary.txt"
 } > "$summary.synth"

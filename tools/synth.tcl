@@ -1,9 +1,11 @@
-# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-proof]
+# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-parameter NAME=VALUE].. [-proof]
+# A FILE_LIST ending in .sv is read as the one source.
 lassign $argv top file_list out_dir sdc_file threads
 if {$threads eq ""} {
   set threads 8
 }
 set defines {}
+set parameters {}
 set proof 0
 set options [lrange $argv 5 end]
 while {[llength $options]} {
@@ -12,6 +14,10 @@ while {[llength $options]} {
     -define {
       set options [lassign $options value]
       lappend defines $value
+    }
+    -parameter {
+      set options [lassign $options value]
+      lappend parameters $value
     }
     -proof {
       set proof 1
@@ -68,7 +74,11 @@ proc read_list {file_list} {
     }
   }
 }
-read_list $file_list
+if {[string match *.sv $file_list]} {
+  lappend sources $file_list
+} else {
+  read_list $file_list
+}
 
 set read_options [list -top $top]
 foreach dir $includes {
@@ -76,6 +86,9 @@ foreach dir $includes {
 }
 foreach define $defines {
   lappend read_options -define $define
+}
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options {*}$sources
 set_thread_count $threads
