@@ -277,9 +277,12 @@ model: $(addprefix $(MODEL_DIR)/,$(MODELS))
 	exit $$status
 
 # LAYOUT
-# Each build is name:top:Z. The whole block is laid out at a reduced circulant size that keeps every
-# unit, and the slot buffer alone at full size with the plane RAM macros.
-PNR_BUILDS ?= top_z16:bs_ldpc_top:16 slot_buffer_z256:bs_slot_buffer:256
+# Each build is name:top:Z, then optionally a comma list of the top's parameters (NAME=VALUE) and
+# defines (+NAME=VALUE). The whole block is laid out at a reduced circulant size that keeps every
+# unit, and the slot buffer alone at full size with the plane RAM macros. One 1R1W RAM at the size of
+# the decoder's APP RAM at Z = 16 checks the routing of the register-file macros on its own.
+PNR_BUILDS ?= top_z16:bs_ldpc_top:16 slot_buffer_z256:bs_slot_buffer:256 \
+  ram_app_z16:bs_ram_1r1w:16:WIDTH=96,DEPTH=144
 PNR_CORES ?= 4
 PNR_STEPS ?= synth layout proof
 
@@ -287,8 +290,8 @@ PNR_STEPS ?= synth layout proof
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  IFS=: read -r name top size <<< "$$build"; \
-	  $(PNR_RUN) $$name $$top $$size $(BUILD)/pnr/$$name $(PNR_CORES) '$(PNR_STEPS)' || status=1; \
+	  IFS=: read -r name top size settings <<< "$$build"; \
+	  $(PNR_RUN) $$name $$top $$size $(BUILD)/pnr/$$name $(PNR_CORES) '$(PNR_STEPS)' "$$settings" || status=1; \
 	done; \
 	$(MAKE) --no-print-directory gate-sim || status=1; \
 	exit $$status

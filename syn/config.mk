@@ -58,6 +58,16 @@ ifeq ($(DESIGN_NAME),bs_ldpc_top)
 export MACRO_PLACE_HALO = 5 5
 endif
 
+# One 1R1W RAM wrapper at the size of the decoder's APP RAM at Z = 16 (96 x 144, four register-file
+# macros of 128 x 64) is laid out on its own to find settings under which these macros route.
+ifeq ($(DESIGN_NAME),bs_ram_1r1w)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 5 5
+endif
+
+# Every register-file macro gets a strip without M5 along its pin edge, see the script.
+export POST_MACRO_PLACE_TCL = $(REPO_ROOT)/syn/macro_pin_access.tcl
+
 # CLOCK TREE
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
 
