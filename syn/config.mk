@@ -27,6 +27,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Each corner is timed in its own mode, see the script. The platform sets this variable after the
+# design's config, hence the override.
+override export PLATFORM_TCL = $(REPO_ROOT)/syn/corner_modes.tcl
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55

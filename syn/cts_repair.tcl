@@ -1,6 +1,12 @@
 # CLOCK TREE
+# The tree step sets the clock propagated in the mode of commands only.
+foreach corner $::timing_corners {
+  set_mode $corner
+  set_propagated_clock [get_clocks clk]
+}
+
 # Latency and skew at each corner, before the repairs
-foreach corner $::env(CORNERS) {
+foreach corner $::timing_corners {
   report_clock_latency -scenes $corner -digits 1
   report_clock_skew -hold -scenes $corner -digits 1
 }

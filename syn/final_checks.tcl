@@ -1,6 +1,6 @@
 # TIMING BY CORNER
 set report [open $::env(REPORTS_DIR)/6_checks.rpt w]
-foreach corner $::env(CORNERS) {
+foreach corner $::timing_corners {
   foreach {check delay} {setup max hold min} {
     set worst ""
     foreach path [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1] {
