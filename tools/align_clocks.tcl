@@ -1,3 +1,3 @@
-# The ports' virtual clock takes the tree's arrival at the registers from here on, at every step and
-# in every SDC written. The setting is kept in the database.
+# The ports' virtual clock takes the tree's arrival at the registers of the mode of commands, at every
+# later step of the session.
 align_virtual_clocks -follow

@@ -69,7 +69,8 @@ cp "$summary.synth" "$summary"
 
 # LAYOUT
 # PNR_ALIGN_VIRTUAL_CLOCKS=1 on the flow's command line did not reach laypnr (LPN-0034 at the clock
-# tree), so a hook after the floorplan sets the alignment in the database instead.
+# tree), so the alignment is set by a script that syn/corner_modes.tcl runs in each corner's mode
+# after every read_sdc.
 # laypnr's clock tree allows a tenth of the period as skew unless its own -max_skew sets a limit.
 # On the Z = 16 top the default left about 100 ps at WC, which hold repair must pad out on every
 # short register path. A limit of 60 ps gave a tree of 58 ps.
@@ -79,7 +80,7 @@ echo "pnr $name: layout"
 rm -rf "$flow_dir"
 if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" DESIGN_NAME="$top" \
   SYNTH_NETLIST_FILES="$synth_dir/$top.v" WORK_HOME="$flow_dir" OPENROAD_EXE="$(command -v laypnr)" \
-  POST_FLOORPLAN_TCL="$repo/tools/align_clocks.tcl" CTS_ARGS="$cts_args" NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
+  MODE_SETUP_TCL="$repo/tools/align_clocks.tcl" CTS_ARGS="$cts_args" NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
   elapsed layout
   tail -30 "$out_dir/flow.log"
   echo "pnr $name: the flow failed, see $out_dir/flow.log" >&2
