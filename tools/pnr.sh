@@ -2,7 +2,9 @@
 # Usage: tools/pnr.sh NAME TOP Z OUT_DIR CORES [STEPS] [SETTINGS]
 # Synthesis, the OpenROAD flow on laypnr, the layout checks and the eqcheck proof of one build. STEPS
 # (default "synth layout proof") reruns later steps on an earlier run's files. SETTINGS is a comma
-# list of NAME=VALUE, each a parameter of the top, or a define where the name starts with +.
+# list of NAME=VALUE, each a parameter of the top, +NAME=VALUE, a define, and @MODULE, a unit that
+# synthesis keeps. With kept units the synthesized netlist is proved against the RTL unit by unit, and
+# the routed netlist against the synthesized one; without, the routed netlist against the RTL.
 set -euo pipefail
 
 name=$1
@@ -21,10 +23,13 @@ repo=$(pwd -P)
 list=rtl/$top.f
 [ -f "$list" ] || [ ! -f "rtl/$top.sv" ] || list=rtl/$top.sv
 synth_options=(-define "BS_Z=$size")
+unit_options=(-define "BS_Z=$size")
+units=0
 IFS=, read -r -a setting_list <<< "$settings"
 for setting in "${setting_list[@]}"; do
   case $setting in
-    +*) synth_options+=(-define "${setting#+}") ;;
+    +*) synth_options+=(-define "${setting#+}"); unit_options+=(-define "${setting#+}") ;;
+    @*) synth_options+=(-keep "${setting#@}"); units=1 ;;
     ?*) synth_options+=(-parameter "$setting") ;;
   esac
 done
@@ -98,11 +103,8 @@ cat "$out_dir/checks.txt" >> "$summary" 2>/dev/null || echo "layout checks: no f
 # eqcheck refuses inputs in its working folder and paths through links, so the inputs lie one folder
 # below the real folder it runs in.
 if step proof; then
-echo "pnr $name: equivalence of the routed netlist"
 rm -rf "$proof_dir"
 mkdir -p "$proof_dir/in"
-cp "$synth_dir/$top.ref.v" "$synth_dir/$top.ref.v.boxes" "$results/6_final.v" "$proof_dir/in/"
-cp -r "$synth_dir/stages" "$proof_dir/in/stages"
 # The slow-corner Liberty files of the standard cells and of every macro with a model.
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
@@ -115,13 +117,49 @@ for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
   esac
   libs+=("'in/$base'")
 done
-cat > "$proof_dir/job.yaml" <<EOF
+lib_list=$(IFS=,; echo "${libs[*]}" | sed "s/','/', '/g")
+cp "$results/6_final.v" "$synth_dir/$top.ref.v.boxes" "$proof_dir/in/"
+
+if [ $units -eq 1 ]; then
+  echo "pnr $name: equivalence of the synthesized netlist, unit by unit"
+  if tools/unit_proofs.sh "$top" "$list" "$synth_dir" "$out_dir/units" "$cores" "${unit_options[@]}" \
+    > "$out_dir/units.log" 2>&1; then
+    echo "equivalence of the synthesized netlist, unit by unit: proved" >> "$summary"
+  else
+    echo "equivalence of the synthesized netlist, unit by unit: not proved" >> "$summary"
+    status=1
+  fi
+  sed 's/^/  /' "$out_dir/units/results.txt" >> "$summary" 2>/dev/null || true
+  elapsed "unit proofs"
+
+  # Both netlists hold the same registers under the same names, so they are compared one to one.
+  echo "pnr $name: equivalence of the routed and the synthesized netlist"
+  cp "$synth_dir/$top.v" "$proof_dir/in/$top.synth.v"
+  cat > "$proof_dir/job.yaml" <<JOB
+input_paths:
+  - ['in/$top.synth.v', 'in/$top.ref.v.boxes']
+  - ['in/6_final.v', 'in/$top.ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$lib_list]
+registers: paired
+clock: ['clk']
+budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
+threads: ${EQCHECK_THREADS:-$cores}
+report_json: 'report.json'
+JOB
+  proof_name="equivalence of the routed and the synthesized netlist"
+else
+  echo "pnr $name: equivalence of the routed netlist"
+  cp "$synth_dir/$top.ref.v" "$proof_dir/in/"
+  cp -r "$synth_dir/stages" "$proof_dir/in/stages"
+  cat > "$proof_dir/job.yaml" <<JOB
 input_paths:
   - ['in/$top.ref.v', 'in/$top.ref.v.boxes']
   - ['in/6_final.v', 'in/$top.ref.v.boxes']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
-liberty_files: [$(IFS=,; echo "${libs[*]}" | sed "s/','/', '/g")]
+liberty_files: [$lib_list]
 mode: replace
 golden_x: free
 coarse_cells: true
@@ -130,12 +168,14 @@ hints: ['in/stages']
 budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
 threads: ${EQCHECK_THREADS:-$cores}
 report_json: 'report.json'
-EOF
+JOB
+  proof_name="equivalence of the routed netlist"
+fi
 if (cd "$proof_dir" && eqcheck --config job.yaml > eqcheck.log 2>&1); then
-  echo "equivalence of the routed netlist: proved" >> "$summary"
+  echo "$proof_name: proved" >> "$summary"
 else
   rc=$?
-  echo "equivalence of the routed netlist: not proved (exit $rc)" >> "$summary"
+  echo "$proof_name: not proved (exit $rc)" >> "$summary"
   tail -20 "$proof_dir/eqcheck.log"
   status=1
 fi

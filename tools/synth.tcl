@@ -1,4 +1,5 @@
-# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-parameter NAME=VALUE].. [-proof]
+# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-parameter NAME=VALUE]..
+#   [-keep MODULE].. [-proof]
 # A FILE_LIST ending in .sv is read as the one source.
 lassign $argv top file_list out_dir sdc_file threads
 if {$threads eq ""} {
@@ -6,6 +7,7 @@ if {$threads eq ""} {
 }
 set defines {}
 set parameters {}
+set kept {}
 set proof 0
 set options [lrange $argv 5 end]
 while {[llength $options]} {
@@ -18,6 +20,10 @@ while {[llength $options]} {
     -parameter {
       set options [lassign $options value]
       lappend parameters $value
+    }
+    -keep {
+      set options [lassign $options value]
+      lappend kept $value
     }
     -proof {
       set proof 1
@@ -91,6 +97,12 @@ foreach parameter $parameters {
   lappend read_options -parameter $parameter
 }
 read_rtl {*}$read_options {*}$sources
+
+# Kept modules keep the ports of the source and are built in place, with the times of the whole design,
+# so that each can be proved against its own source.
+if {[llength $kept]} {
+  set_keep_hierarchy -in_place {*}$kept
+}
 set_thread_count $threads
 
 # A netlist for the equivalence checker keeps every register in the polarity of the source.
