@@ -281,8 +281,14 @@ model: $(addprefix $(MODEL_DIR)/,$(MODELS))
 # defines (+NAME=VALUE). The whole block is laid out at a reduced circulant size that keeps every
 # unit, and the slot buffer alone at full size with the plane RAM macros. One 1R1W RAM at the size of
 # the decoder's APP RAM at Z = 16 checks the routing of the register-file macros on its own.
-PNR_BUILDS ?= top_z16:bs_ldpc_top:16 slot_buffer_z256:bs_slot_buffer:256 \
-  ram_app_z16:bs_ram_1r1w:16:WIDTH=96,DEPTH=144
+# The whole block keeps its units through synthesis (@MODULE), so that its netlist is proved against
+# the RTL unit by unit and the routed netlist against the synthesized one.
+PNR_TOP_UNITS := bs_apb_regs bs_job_scheduler bs_sense_rx bs_slot_buffer bs_output_formatter \
+  bs_defect_cache bs_stuck_learner bs_ldpc_decoder bs_dec_*
+PNR_COMMA := ,
+PNR_SPACE := $(subst x, ,x)
+PNR_BUILDS ?= top_z16:bs_ldpc_top:16:$(subst $(PNR_SPACE),$(PNR_COMMA),$(addprefix @,$(PNR_TOP_UNITS))) \
+  slot_buffer_z256:bs_slot_buffer:256 ram_app_z16:bs_ram_1r1w:16:WIDTH=96,DEPTH=144
 PNR_CORES ?= 4
 PNR_STEPS ?= synth layout proof
 
