@@ -3,6 +3,7 @@
 # Proves a netlist synthesized with its units kept (synth.tcl -keep) against the RTL unit by unit with
 # eqcheck. Each kept module is compared with its own source, the kept modules below it and the macros
 # taken as boxes on both sides; variants of a module (NAME__HASH) are proved within the module above.
+# UNITS, if set, limits the run to the units it names.
 set -euo pipefail
 
 top=$1
@@ -25,7 +26,7 @@ done
 netlist=$synth_dir/$top.v
 [ -f "$netlist" ] || { echo "unit_proofs: $netlist not found" >&2; exit 1; }
 
-rm -rf "$out_dir"
+[ -n "${UNITS:-}" ] || rm -rf "$out_dir"
 mkdir -p "$out_dir/in"
 out_dir=$(cd "$out_dir" && pwd -P)
 
@@ -62,14 +63,20 @@ lib_list=$(IFS=,; echo "${libs[*]}" | sed "s/','/', '/g")
 
 units=$(python3 syn/split_netlist.py "$netlist" "$top" /dev/null --list | grep -v -e '__')
 status=0
-: > "$out_dir/results.txt"
+[ -n "${UNITS:-}" ] || : > "$out_dir/results.txt"
 for unit in $units; do
+  if [ -n "${UNITS:-}" ] && [[ " $UNITS " != *" $unit "* ]]; then
+    continue
+  fi
   kept_below=$(python3 syn/split_netlist.py "$netlist" "$unit" /dev/null --list | grep -v -e '__' | grep -v -x "$unit" || true)
   direct=()
   for child in $kept_below; do
     direct+=(--box "$child")
   done
-  boxes=(--blackbox 'fake*')
+  boxes=()
+  for model in rtl/macros/fake*.sv; do
+    boxes+=(--blackbox "$(basename "$model" .sv)")
+  done
   for child in $kept_below; do
     boxes+=(--blackbox "$child")
   done
@@ -80,6 +87,13 @@ for unit in $units; do
     || { echo "$unit reference failed" | tee -a "$out_dir/results.txt"; status=1; continue; }
   python3 syn/split_netlist.py "$netlist" "$unit" "$out_dir/in/$unit.v" "${direct[@]}"
 
+  # An x of the source (a read past the end of an array, an open constant) may take any value in the
+  # netlist, as gatesyn ref advises where its findings name one.
+  golden_x=free
+  if grep -q -E '^(x|undriven|full_case|parallel_case) ' "$out_dir/in/$unit.findings"; then
+    golden_x=dont_care
+  fi
+
   cat > "$out_dir/$unit.yaml" <<JOB
 input_paths:
   - ['in/$unit.ref.v', 'in/$unit.ref.v.boxes']
@@ -88,7 +102,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [$lib_list]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk']
 budget_wall_s: ${EQCHECK_BUDGET_S:-1800}
@@ -103,6 +117,7 @@ JOB
     status=1
   fi
   cells=$(grep -c '_ASAP7_75t_R ' "$out_dir/in/$unit.v" || true)
+  [ $golden_x = free ] || result="$result, golden_x: $golden_x"
   printf '%-22s %8s cells %5d s  %s\n' "$unit" "$cells" $(( $(date +%s) - start )) "$result" | tee -a "$out_dir/results.txt"
 done
 exit $status
