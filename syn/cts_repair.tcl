@@ -12,11 +12,9 @@ foreach corner $::timing_corners {
 }
 
 # HOLD REPAIR
-# The clock uncertainty counts at hold too, so a register that keeps its value through a
-# multiplexer on its own output fails hold by a few picoseconds, whatever the tree. On the whole
-# block at Z = 16 these loops are most of the failing ends, and the port paths fail by more because
-# the ports' virtual clock has one latency for both corners. Both need more buffers than the
-# repair adds by default, and setup repair then wins back what they took.
+# The cap on hold buffers is kept at 60 % of the cells, because the slot buffer alone, with about
+# 18,500 port pins, needed more than the default 20 % before each corner got its own mode. Setup
+# repair then wins back what hold repair took.
 repair_timing -hold -max_buffer_percent 60 -verbose
 repair_timing -setup -verbose
 detailed_placement
