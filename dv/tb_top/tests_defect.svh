@@ -40,6 +40,7 @@ int unsigned defect_stale_slot = 0;
 bit          defect_stale_next_due = 1'b0;
 bit          defect_stale_live_after = 1'b0;
 
+`ifndef BS_GATE_LEVEL
 always @(posedge clk) begin
   tid_t tid;
   if (rst_n === 1'b1) begin
@@ -62,6 +63,7 @@ always @(posedge clk) begin
     defect_stale_taken = 1'b0;
   end
 end
+`endif
 
 // HELPERS
 task automatic defect_config(input logic [39:0] base, input int unsigned size_log2);
@@ -556,6 +558,9 @@ endtask
 
 // DR8 at the defect port: a lookup waits on the port while its job is cut short and leaves, and
 // the slot's next job has its own lookup waiting when the cache takes the stale one.
+// The test and the probe above watch the cache's lookup port inside the block, so a netlist build
+// leaves them out.
+`ifndef BS_GATE_LEVEL
 task automatic test_defect_stale_on_port();
   logic [29:0] pinning[4];
   logic [29:0] key_waiting;
@@ -647,6 +652,7 @@ task automatic test_defect_stale_on_port();
   defect_expect_job(model.jobs[first+2], STATUS_OK, 1'b1, 1'b0);
   defect_expect_job(model.jobs[first+3], STATUS_OK, 1'b1, 1'b0);
 endtask
+`endif
 
 // DR11: the entry address at every table size, with bases that wrap at 2^40.
 task automatic test_defect_table_size();
@@ -970,7 +976,9 @@ endtask
 `BS_TEST("defect_stuck_match", test_defect_stuck_match)
 `BS_TEST("defect_slot_reuse", test_defect_slot_reuse)
 `BS_TEST("defect_stale_lookup", test_defect_stale_lookup)
+`ifndef BS_GATE_LEVEL
 `BS_TEST("defect_stale_on_port", test_defect_stale_on_port)
+`endif
 `BS_TEST("defect_table_size", test_defect_table_size)
 `BS_TEST("defect_reset", test_defect_reset)
 `BS_TEST("defect_hit_no_cycle", test_defect_hit_no_cycle)

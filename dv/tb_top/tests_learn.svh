@@ -891,6 +891,8 @@ endtask
 // the first cannot end and the second waits for it.
 int unsigned learn_wait_cycles = 0;  // a slot waits for the learner while another slot learns
 
+// The count reads the scheduler's slot table inside the block, so a netlist build leaves it out.
+`ifndef BS_GATE_LEVEL
 always @(posedge clk) begin
   bit waiting;
   bit learning;
@@ -902,6 +904,7 @@ always @(posedge clk) begin
   end
   if (rst_n === 1'b1 && waiting && learning) learn_wait_cycles++;
 end
+`endif
 
 task automatic test_learn_wait_run();
   logic [29:0]   key[2];
