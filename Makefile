@@ -304,13 +304,16 @@ pnr:
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist of the reduced-size top runs the smoke test and the reset check from
-# unknown state, with the platform's cell models and the team's macro models.
+# unknown state, with the platform's cell models and the team's macro models. GATE_NETLIST names
+# another netlist, for example one synthesized with its units kept.
 GATE_SIZE := 16
 GATE_NETLIST ?= $(BUILD)/pnr/top_z16/synth/bs_ldpc_top.v
 GATE_DIR := $(BUILD)/gate_sim
 CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TB_FILES := $(shell sed -n '/^dv\//p; /^+incdir+dv/p' dv/tb_top/tb_top.f)
+# The cover points bind to units by name and read their insides, which a netlist with its units
+# kept does not have, so they are left out.
+GATE_TB_FILES := $(filter-out dv/cover/%,$(shell sed -n '/^dv\//p; /^+incdir+dv/p' dv/tb_top/tb_top.f))
 
 gate-sim: build/code/pool_z$(GATE_SIZE).hex
 	@[ -f "$(GATE_NETLIST)" ] || { echo "gate-sim: $(GATE_NETLIST) not found, run make pnr" >&2; exit 1; }
