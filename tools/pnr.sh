@@ -85,7 +85,7 @@ echo "pnr $name: layout"
 rm -rf "$flow_dir"
 if ! make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$repo/syn/config.mk" DESIGN_NAME="$top" \
   SYNTH_NETLIST_FILES="$synth_dir/$top.v" WORK_HOME="$flow_dir" OPENROAD_EXE="$(command -v laypnr)" \
-  MODE_SETUP_TCL="$repo/tools/align_clocks.tcl" CTS_ARGS="$cts_args" NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
+  MODE_SETUP_TCL="$repo/tools/align_clocks.tcl" PRE_FILLCELL_TCL="$repo/tools/route_repair.tcl" CTS_ARGS="$cts_args" NUM_CORES="$cores" finish > "$out_dir/flow.log" 2>&1; then
   elapsed layout
   tail -30 "$out_dir/flow.log"
   echo "pnr $name: the flow failed, see $out_dir/flow.log" >&2
