@@ -49,15 +49,14 @@ export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
-# The flow's own repair after the clock tree stops at its cap of 20 % new buffers on the whole
-# block, and syn/cts_repair.tcl then repairs hold and setup again, so only the hook's pass runs.
+# The flow's own repair after the clock tree stopped at its cap of 20 % new buffers on the whole
+# block, and syn/cts_repair.tcl then repaired hold and setup again, so only the hook's pass runs.
 ifeq ($(DESIGN_NAME),bs_ldpc_top)
 export SKIP_CTS_REPAIR_TIMING = 1
 endif
 
-# With a halo of 2 um the router left most of its violations on the whole block on M4 at the edges
-# of the register-file macros, whose pins sit between the ends of their own supply stripes. A 5 um
-# halo gives these edges wider channels.
+# A 5 um halo gives the pin edges of the macros wide channels on the whole block. With 2 um the
+# macros stood about 2.4 um apart.
 ifeq ($(DESIGN_NAME),bs_ldpc_top)
 export MACRO_PLACE_HALO = 5 5
 endif
