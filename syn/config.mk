@@ -27,6 +27,10 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Each corner is timed in its own mode, see the script. The platform sets this variable after the
+# design's config, hence the override.
+override export PLATFORM_TCL = $(REPO_ROOT)/syn/corner_modes.tcl
+
 # FLOORPLAN AND PLACEMENT
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.55
@@ -45,18 +49,27 @@ export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 endif
 
-# The flow's own repair after the clock tree stops at its cap of 20 % new buffers on the whole
-# block, and syn/cts_repair.tcl then repairs hold and setup again, so only the hook's pass runs.
+# The flow's own repair after the clock tree stopped at its cap of 20 % new buffers on the whole
+# block, and syn/cts_repair.tcl then repaired hold and setup again, so only the hook's pass runs.
 ifeq ($(DESIGN_NAME),bs_ldpc_top)
 export SKIP_CTS_REPAIR_TIMING = 1
 endif
 
-# With a halo of 2 um the router left most of its violations on the whole block on M4 at the edges
-# of the register-file macros, whose pins sit between the ends of their own supply stripes. A 5 um
-# halo gives these edges wider channels.
+# A 5 um halo gives the pin edges of the macros wide channels on the whole block. With 2 um the
+# macros stood about 2.4 um apart.
 ifeq ($(DESIGN_NAME),bs_ldpc_top)
 export MACRO_PLACE_HALO = 5 5
 endif
+
+# One 1R1W RAM wrapper at the size of the decoder's APP RAM at Z = 16 (96 x 144, four register-file
+# macros of 128 x 64) is laid out on its own to find settings under which these macros route.
+ifeq ($(DESIGN_NAME),bs_ram_1r1w)
+export CORE_UTILIZATION = 30
+export MACRO_PLACE_HALO = 5 5
+endif
+
+# Every register-file macro gets a strip without M5 along its pin edge, see the script.
+export POST_MACRO_PLACE_TCL = $(REPO_ROOT)/syn/macro_pin_access.tcl
 
 # CLOCK TREE
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl

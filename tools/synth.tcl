@@ -1,9 +1,13 @@
-# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-proof]
+# gatesyn script: tools/synth.tcl TOP FILE_LIST OUT_DIR SDC [THREADS] [-define NAME=VALUE].. [-parameter NAME=VALUE]..
+#   [-keep MODULE].. [-proof]
+# A FILE_LIST ending in .sv is read as the one source.
 lassign $argv top file_list out_dir sdc_file threads
 if {$threads eq ""} {
   set threads 8
 }
 set defines {}
+set parameters {}
+set kept {}
 set proof 0
 set options [lrange $argv 5 end]
 while {[llength $options]} {
@@ -12,6 +16,14 @@ while {[llength $options]} {
     -define {
       set options [lassign $options value]
       lappend defines $value
+    }
+    -parameter {
+      set options [lassign $options value]
+      lappend parameters $value
+    }
+    -keep {
+      set options [lassign $options value]
+      lappend kept $value
     }
     -proof {
       set proof 1
@@ -68,7 +80,11 @@ proc read_list {file_list} {
     }
   }
 }
-read_list $file_list
+if {[string match *.sv $file_list]} {
+  lappend sources $file_list
+} else {
+  read_list $file_list
+}
 
 set read_options [list -top $top]
 foreach dir $includes {
@@ -77,7 +93,16 @@ foreach dir $includes {
 foreach define $defines {
   lappend read_options -define $define
 }
+foreach parameter $parameters {
+  lappend read_options -parameter $parameter
+}
 read_rtl {*}$read_options {*}$sources
+
+# Kept modules keep the ports of the source and are built in place, with the times of the whole design,
+# so that each can be proved against its own source.
+if {[llength $kept]} {
+  set_keep_hierarchy -in_place {*}$kept
+}
 set_thread_count $threads
 
 # A netlist for the equivalence checker keeps every register in the polarity of the source.
