@@ -60,8 +60,10 @@ module bs_apb_regs_checker
   assert property (pready && pslverr && !pwrite |-> prdata == '0)
   else $error("refused read returned %h", prdata);
 
+  // A transfer held through reset is registered from its access phase in the first cycle after
+  // reset, which then serves as its setup phase, so the bound starts at the next edge.
   wait_states_bounded :
-  assert property (psel && penable |-> ##[0:MAX_WAIT_STATES] pready)
+  assert property (psel && penable && out_of_reset_q |-> ##[0:MAX_WAIT_STATES] pready)
   else $error("APB access waited more than %0d cycles", MAX_WAIT_STATES);
 
   // REQUEST TIMING
