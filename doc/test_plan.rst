@@ -127,6 +127,10 @@ Top-level tests
      - statistics, ``STAT_CLEAR``, interrupt status, enable and level
    * - ``regs_reset``, ``regs_random``
      - reset with registers written and an access in the first cycle after it, random register traffic
+   * - ``regs_reset_cut``
+     - a one-cycle reset in the setup phase, decode cycle, wait cycles and last cycle of a write, a read, a ``JOB_SUBMIT`` and a matrix window read, and a read and a write in the first cycle after reset. Each must end two cycles after the first cycle after reset, five for the window read, judged on the state after reset, with ``pready``, ``irq`` and ``sense_flush_req`` low in the reset cycle and ``sense_flush_req`` high in the first cycle after it
+   * - ``regs_write_effect``
+     - ``irq`` sampled in the last cycle of an ``IRQ_ENABLE`` write and of a W1C clear and in the cycle after it, and a ``MATRIX_STATUS`` read right behind a ``MATRIX_COMMIT``, after a failed and after a passing check, that must find ``CHECKING`` set and ``VALID`` clear
    * - ``flow_hard``, ``flow_random``, ``flow_stress``
      - hard and mixed jobs end to end with every slot busy, random sense latency and output backpressure
    * - ``flow_escalate``

@@ -1051,6 +1051,217 @@ task automatic regs_test_reset();
   regs_wait_flushed();
 endtask
 
+// TRANSFERS CUT BY RESET
+// Holds rst_n low for one cycle from now, checks the outputs that reset holds low, and returns the
+// number of the first cycle after reset.
+task automatic regs_pulse_reset(output longint first);
+  rst_n <= 1'b0;
+  @(posedge clk);
+  if (pready !== 1'b0 || irq !== 1'b0 || sense_flush_req !== 1'b0) begin
+    tb_error(
+        $sformatf(
+        "regs: pready %b, irq %b, sense_flush_req %b in a reset cycle", pready, irq, sense_flush_req
+        ));
+  end
+  if (model != null) model.reset();
+  flash.timeout_cycles = RESET_SENSE_TIMEOUT;
+  first = apb.cycle + 1;
+  rst_n <= 1'b1;
+  @(posedge clk);
+  if (sense_flush_req !== 1'b1)
+    tb_error("regs: sense_flush_req low in the first cycle after reset");
+endtask
+
+// Makes the reset cycle the one that lies phase cycles after the setup phase of the next
+// transfer, 0 being the setup phase itself.
+task automatic regs_cut_reset(input int unsigned phase, output longint first);
+  @(posedge psel);
+  repeat (phase) @(posedge clk);
+  regs_pulse_reset(first);
+endtask
+
+// A transfer whose setup phase, decode cycle, wait cycles or last cycle is a reset cycle, and an
+// access in the first cycle after reset. Each ends two cycles after that first cycle, or five for
+// a matrix window read, judged on the state after reset.
+task automatic regs_test_reset_cut();
+  logic [31:0] data;
+  logic [31:0] expected;
+  logic [15:0] addr;
+  logic error;
+  bit write;
+  int unsigned phases;
+  int unsigned ends_after;
+  longint first;
+
+  regs_begin(1'b1);
+  for (int kind = 0; kind < 4; kind++) begin
+    phases = (kind == 3) ? 6 : 3;
+    for (int unsigned phase = 0; phase < phases; phase++) begin
+      // registers away from their reset values, and a valid matrix for the submit
+      regs_write(REG_IRQ_ENABLE, 32'hA, 4'hF, 0);
+      regs_write(REG_DEC_CFG, 32'h0000_0003, 4'hF, 0);
+      if (kind == 2) regs_load_team();
+      apb.wait_cycles(2);
+
+      case (kind)
+        0: begin
+          write = 1'b1;
+          addr = REG_IRQ_ENABLE;
+          data = 32'h5;
+        end
+        1: begin
+          write = 1'b0;
+          addr = REG_DEC_CFG;
+        end
+        2: begin
+          write = 1'b1;
+          addr = REG_JOB_SUBMIT;
+          data = submit_word(8'h33, 0, STEP_HARD, STEP_HARD, 1'b0);
+        end
+        default: begin
+          write = 1'b0;
+          addr = 16'(matrix_address($urandom_range(MAX_EDGES - 1)));
+        end
+      endcase
+      ends_after = (kind == 3) ? 5 : 2;
+      fork
+        if (write) apb.write(addr, data, 4'hF, error);
+        else apb.read(addr, data, error);
+        regs_cut_reset(phase, first);
+      join
+      if (apb.last_end_cycle != first + ends_after) begin
+        tb_error($sformatf(
+                 "regs: %0s 0x%04h cut in phase %0d ended %0d cycles after reset",
+                 write ? "write" : "read",
+                 addr,
+                 phase,
+                 apb.last_end_cycle - first
+                 ));
+      end
+
+      // the reset state decides, the submit is refused because the matrix is not valid
+      regs_model.reset(1'b1);
+      regs_model.now = apb.last_end_cycle;
+      if (!regs_judge(write, addr, data, 4'hF, error)) begin
+        tb_error($sformatf("regs: transfer cut in phase %0d: %s", phase, regs_model.last_message));
+      end
+      expected = (kind == 2) ? 1 : 0;
+      if (error !== expected[0]) begin
+        tb_error($sformatf("regs: 0x%04h cut in phase %0d: pslverr %b", addr, phase, error));
+      end
+      if (kind == 1 && data != 32'h0000_0101) begin
+        tb_error($sformatf("regs: DEC_CFG cut in phase %0d read 0x%08h", phase, data));
+      end
+      regs_read(REG_IRQ_ENABLE, data, 0);
+      if (data != ((kind == 0) ? 32'h5 : 32'h0)) begin
+        tb_error($sformatf("regs: IRQ_ENABLE 0x%08h after a cut in phase %0d", data, phase));
+      end
+      regs_read(REG_STATUS, data, 0);
+    end
+  end
+
+  // accesses whose setup phase is the first cycle after reset
+  for (int kind = 0; kind < 2; kind++) begin
+    regs_write(REG_IRQ_ENABLE, 32'hA, 4'hF, 0);
+    regs_write(REG_DEC_CFG, 32'h0000_0003, 4'hF, 0);
+    fork
+      if (kind == 0) apb.write_at_release(REG_IRQ_ENABLE, 32'h5, 4'hF, error);
+      else apb.read_at_release(REG_DEC_CFG, data, error);
+      begin
+        apb.wait_cycles(2);
+        regs_pulse_reset(first);
+      end
+    join
+    if (!apb.release_on_time) tb_error("regs: the access at release missed the first cycle");
+    regs_model.reset(1'b1);
+    regs_model.now = apb.last_end_cycle;
+    if (kind == 0) begin
+      if (!regs_model.check_write(REG_IRQ_ENABLE, 32'h5, 4'hF, error)) begin
+        tb_error({"regs: write in the first cycle: ", regs_model.last_message});
+      end
+    end else begin
+      if (!regs_model.check_read(REG_DEC_CFG, data, error)) begin
+        tb_error({"regs: read in the first cycle: ", regs_model.last_message});
+      end
+    end
+    if (apb.last_end_cycle != first + 2) begin
+      tb_error($sformatf(
+               "regs: access at release ended %0d cycles after reset", apb.last_end_cycle - first));
+    end
+    regs_touch(REG_IRQ_ENABLE);
+  end
+  regs_read_all();
+endtask
+
+// WHEN A WRITE TAKES EFFECT
+// irq follows IRQ_ENABLE and the W1C clear from the cycle after the last cycle of the write, and
+// a MATRIX_STATUS read right behind a MATRIX_COMMIT finds the check running and VALID clear.
+task automatic regs_irq_around_end(output logic at_end, output logic after_end);
+  do @(posedge clk); while (!(psel === 1'b1 && penable === 1'b1 && pready === 1'b1));
+  at_end = irq;
+  @(posedge clk);
+  after_end = irq;
+endtask
+
+task automatic regs_commit_then_status(input bit expect_valid_before);
+  logic [31:0] status;
+  longint committed;
+  regs_read(REG_MATRIX_STATUS, status, 0);
+  if (status[0] !== expect_valid_before) tb_error("regs: VALID wrong ahead of the commit");
+  regs_write(REG_MATRIX_COMMIT, $urandom, 4'hF, 0);
+  committed = apb.last_end_cycle;
+  regs_read(REG_MATRIX_STATUS, status, 0);
+  if (apb.last_end_cycle != committed + 3) begin
+    tb_error($sformatf(
+             "regs: status read ended %0d cycles after the commit, expected 3",
+             apb.last_end_cycle - committed
+             ));
+  end
+  if (status[1:0] !== 2'b10) begin
+    tb_error($sformatf("regs: MATRIX_STATUS 0x%08h right after MATRIX_COMMIT", status));
+  end
+  regs_wait_check(status);
+endtask
+
+task automatic regs_test_write_effect();
+  logic [31:0] image[$];
+  int unsigned sizes[$];
+  logic at_end;
+  logic after_end;
+
+  regs_begin(1'b1);
+  regs_sizes(36, sizes);
+  regs_build_matrix(sizes, 17, 0, image);
+  regs_load(image);
+  regs_commit(CHECK_COLUMN_UNUSED);
+  apb.idle_max = 0;
+
+  // enable and clear of a pending MATRIX_ERROR
+  fork
+    regs_write(REG_IRQ_ENABLE, 32'h2, 4'hF, 0);
+    regs_irq_around_end(at_end, after_end);
+  join
+  if (at_end !== 1'b0 || after_end !== 1'b1) begin
+    tb_error($sformatf(
+             "regs: irq %b in the last cycle of the enable and %b after it", at_end, after_end));
+  end
+  fork
+    regs_write(REG_IRQ_STATUS, 32'h2, 4'hF, 0);
+    regs_irq_around_end(at_end, after_end);
+  join
+  if (at_end !== 1'b1 || after_end !== 1'b0) begin
+    tb_error($sformatf(
+             "regs: irq %b in the last cycle of the clear and %b after it", at_end, after_end));
+  end
+
+  // a commit after a failed check, then after a passing one
+  regs_commit_then_status(1'b0);
+  regs_load_team();
+  regs_commit_then_status(1'b1);
+  apb.idle_max = 3;
+  regs_read_all();
+endtask
+
 // A full completion queue holds finished jobs in their slots, which keeps the block busy.
 task automatic regs_test_cpl_full();
   logic [31:0] entries[$];
@@ -1289,4 +1500,6 @@ endtask
 `BS_TEST("regs_cpl_full", regs_test_cpl_full)
 `BS_TEST("regs_pop_push", regs_test_pop_push)
 `BS_TEST("regs_reset", regs_test_reset)
+`BS_TEST("regs_reset_cut", regs_test_reset_cut)
+`BS_TEST("regs_write_effect", regs_test_write_effect)
 `BS_TEST("regs_random", regs_test_random)
