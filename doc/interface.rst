@@ -132,11 +132,13 @@ The top has one clock and one synchronous, active-low reset. Every input is samp
 Reset
 -----
 
-``rst_n`` resets the whole block, which has a single clock domain. While ``rst_n`` is low and in the cycle it is sampled low, the block accepts no transfer: ``pready``, ``s_sense_tready``, ``sense_req_ready`` is ignored, ``m_axi_rready`` and ``m_axi_bready`` are low, and every valid output (``sense_req_valid``, ``m_out_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``) and ``sense_flush_req`` and ``irq`` are low. An APB access started during reset is not completed until reset ends.
+``rst_n`` resets the whole block, which has a single clock domain. A reset cycle is a cycle that ends with a rising edge of ``clk`` at which ``rst_n`` is sampled low, and that edge sets every register to its reset value. In a reset cycle the block accepts no transfer. ``pready``, ``s_sense_tready``, ``m_axi_rready`` and ``m_axi_bready`` are low, ``sense_req_ready`` is ignored, and every valid output (``sense_req_valid``, ``m_out_tvalid``, ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``), ``sense_flush_req`` and ``irq`` are low.
+
+The first cycle after reset is the cycle that begins at the last rising edge at which ``rst_n`` is sampled low. It is the first cycle that is not a reset cycle, and every register holds its reset value in it.
 
 After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry or output packet. Firmware must reload and commit the matrix before it submits jobs.
 
-The first cycle after reset the block raises ``sense_flush_req``. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic, and so does the rest of a packet that was cut by the reset). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must then lower ``sense_flush_ack``. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
+The block raises ``sense_flush_req`` in the first cycle after reset. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic, and so does the rest of a packet that was cut by the reset). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must then lower ``sense_flush_ack``. ``STATUS.SENSE_FLUSHED`` is clear from the first cycle after reset until the cycle in which ``sense_flush_req`` drops, and set from then on. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
 
 The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
 
@@ -145,7 +147,7 @@ APB registers
 
 APB4 with 32-bit data. Registers are 32-bit and word aligned. ``pprot`` is ignored.
 
-The block registers the request (``psel``, ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb``) at the end of the setup phase and decodes it in the next cycle, the first cycle of the access phase, so every access has at least one wait state:
+The block registers the request (``psel``, ``paddr``, ``pwrite``, ``pwdata`` and ``pstrb``) at the rising edge that ends the setup phase. The next cycle, the first of the access phase, is the decode cycle, and the last cycle of a transfer is the one in which ``pready`` is high. Every cycle of the access phase before the last one is a wait state, the decode cycle included:
 
 .. list-table::
    :header-rows: 1
@@ -153,12 +155,16 @@ The block registers the request (``psel``, ``paddr``, ``pwrite``, ``pwdata`` and
 
    * - Access
      - Wait states
-   * - register read or write, and any access that ends with ``pslverr``
-     - 1
-   * - matrix window read
+   * - matrix window read that ends without ``pslverr``
      - 4
+   * - every other access, including every access that ends with ``pslverr``
+     - 1
 
-Firmware must not rely on the number for matrix window reads. A transfer that was started while ``rst_n`` was low is registered in the first cycle after reset, which then counts as its setup phase.
+Both numbers are exact. Firmware should still not rely on the number for matrix window reads, because it follows the read latency of the matrix RAM.
+
+A transfer is judged on the state of the block in its decode cycle, and a read returns the registers as they were in that cycle. An event in an earlier cycle is seen, the setup phase included, and an event in the decode cycle itself is not. This rule decides every refusal below and all read data.
+
+Every accepted write takes effect at the rising edge that ends its last cycle, so later transfers and the ports see it from the next cycle on. This holds for every register and command. A write to ``IRQ_ENABLE`` changes ``irq`` from the cycle after the last cycle, and ``MATRIX_COMMIT`` sets ``MATRIX_STATUS.CHECKING`` and clears ``VALID`` at that edge, so a ``MATRIX_STATUS`` read that follows the commit at once finds ``CHECKING`` set. A clear (``STAT_CLEAR`` or a write of ones to ``IRQ_STATUS``) therefore also clears every event up to the cycle before its last cycle, the decode cycle included. An event in the last cycle itself is handled as given with ``IRQ_STATUS`` and the statistics.
 
 A transfer ends with ``pslverr`` set, and then changes nothing, in these cases:
 
@@ -173,7 +179,7 @@ A read that ends with ``pslverr`` returns zero. Reads never have side effects, a
 
 The block is busy while the job queue holds a job or any slot holds a job. Registers marked locked can be written only while the block is not busy, which keeps the configuration of every job constant from submit to completion.
 
-A transfer is judged on the state of the block in its decode cycle, the cycle after the one in which the request was registered, and a read returns the registers as they were in that cycle. An event in an earlier cycle is seen, the setup phase included, and an event in the decode cycle itself is not. This holds for reads and writes alike, including every refusal above.
+Reset ends a transfer without a response and without any effect, in whichever of its cycles it falls. ``pready`` is low in every reset cycle, and a write whose last cycle would be a reset cycle is not applied. If ``psel`` is still high in the first cycle after reset, whether the transfer was started during reset or cut by it, the block registers the request in that cycle, which then counts as its setup phase, and completes the transfer like any other, judged on the state after reset. A register access held through reset thus ends two cycles after the first cycle after reset and a matrix window read five cycles after it, and a write takes effect once, after reset.
 
 .. list-table::
    :header-rows: 1
@@ -198,7 +204,7 @@ A transfer is judged on the state of the block in its decode cycle, the cycle af
      - ``STATUS``
      - RO
      - 
-     - [0] ``MATRIX_VALID``, [1] ``MATRIX_CHECKING``, [2] ``BUSY``, [3] ``SENSE_FLUSHED``, [12:8] ``JOB_LEVEL`` (0 to 16), [20:16] ``CPL_LEVEL`` (0 to 16)
+     - [0] ``MATRIX_VALID``, [1] ``MATRIX_CHECKING``, [2] ``BUSY``, [3] ``SENSE_FLUSHED`` (reset flush ended, see Reset), [12:8] ``JOB_LEVEL`` (0 to 16), [20:16] ``CPL_LEVEL`` (0 to 16)
    * - 0x00C
      - ``IRQ_STATUS``
      - RO/W1C
@@ -314,7 +320,7 @@ A transfer is judged on the state of the block in its decode cycle, the cycle af
 Statistics
 ~~~~~~~~~~
 
-Every statistic counts events and saturates at 2^32-1, one event per cycle at most. Statistics 0 to 15 are read in the ``STAT`` window and statistic 16 at ``DEFECT_REBUILDS``. ``STAT_CLEAR`` takes effect at the end of its transfer, and an event in that cycle is not counted.
+Every statistic counts events and saturates at 2^32-1, one event per cycle at most. Statistics 0 to 15 are read in the ``STAT`` window and statistic 16 at ``DEFECT_REBUILDS``. An event in the last cycle of a ``STAT_CLEAR`` is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -613,8 +619,6 @@ Requests that meet
      - ``pslverr``, nothing changes
    * - completion pushed in the last cycle of a ``CPL_POP``
      - both take effect, the entry popped is the oldest one before the push
-   * - job taken from the queue in the decode cycle of a ``JOB_SUBMIT``
-     - the take happens, and the submit is judged on the level before the take, so a full queue refuses it
    * - matrix write or ``MATRIX_COMMIT`` while a job is queued or in a slot
      - ``pslverr``, write ignored
    * - ``JOB_SUBMIT`` between a matrix write and a passing commit
