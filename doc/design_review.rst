@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -207,3 +207,43 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - The second read that decides a rebuild leaves its line allocated to the address and held by the learner, and the rebuilt entry is committed through it under the ordinary commit rule. Lookups of the address join it and wait for the write, so the key never sits in two ways and no read meets the write.
      - top test ``rebuild_meets_lookup_prefetch``, cache test ``cache_rebuild``, and the cache checker's ``line_unique`` (one address in one way at most) and rebuild assertions
+   * - AP1
+     - A write to ``IRQ_ENABLE`` has its setup phase in cycle n and its decode cycle in n + 1, and ``rst_n`` is sampled low at the end of n + 1 only. The master still holds the transfer in the first cycle after reset, and the note gave it no outcome: registered again, dropped with or without ``pslverr``, or never registered. A reset in the last cycle, whose ``pready`` is set at the end of the decode cycle, was just as open.
+     - high
+     - The block forgets a transfer in whichever cycle the reset falls, keeps ``pready`` low in every reset cycle and applies no write whose last cycle is a reset cycle. A request still held in the first cycle after reset is registered there and completed as a new transfer on the state after reset. The note gives this as one rule for transfers started during reset and cut by it. The register file's checker bounded the wait states from the first access cycle, which such a window read exceeds by one, so its bound now starts a cycle later.
+     - top test ``regs_reset_cut`` (a reset in every cycle of a write, a read, a submit and a window read), and the random resets across transfers of ``regs_reset``
+   * - AP2
+     - The first cycle after reset was not tied to a clock edge, so ``sense_flush_req`` and the registration of a held APB request could be placed a cycle apart.
+     - medium
+     - The note defines a reset cycle by the rising edge that samples ``rst_n`` low, and the first cycle after reset as the one that begins at the last such edge, and uses it for both.
+     - top tests ``regs_reset_cut`` (``sense_flush_req`` low in the reset cycle and high in the next, accesses whose setup phase is the first cycle after reset) and ``regs_reset``
+   * - AP3
+     - A matrix window read refused because the block is busy matched both rows of the wait-state table, 1 for an access that ends with ``pslverr`` and 4 for a window read.
+     - medium
+     - A refused window read takes one wait state. The table gives 4 only to a window read that ends without ``pslverr``.
+     - the register model's wait states, compared on every transfer of the register tests (refused window reads in ``regs_matrix_errors``, ``regs_dr7`` and ``regs_busy_errors``), and the checker's ``register_one_wait_state``
+   * - AP4
+     - Only four writes had a cycle of effect. Whether ``irq`` follows an ``IRQ_ENABLE`` write in its last cycle or after it, and when ``MATRIX_COMMIT`` sets ``CHECKING``, was open, so a ``MATRIX_STATUS`` read right behind a commit could find ``CHECKING`` and ``VALID`` clear with the old ``ERROR``, which looks like a failed check.
+     - medium
+     - Every accepted write takes effect at the edge that ends its last cycle. ``irq`` follows from the next cycle, and the commit sets ``CHECKING`` and clears ``VALID`` at that edge, so the read right behind it finds ``CHECKING`` set.
+     - top tests ``regs_write_effect`` and ``regs_matrix_errors`` (status read right behind a commit)
+   * - AP5
+     - The decode-cycle rule held for reads and writes alike, so an event in the decode cycle of a ``STAT_CLEAR`` or a W1C clear was not seen by it, while the clears act at the end of the last cycle. Whether a ``TID_DROPS`` event in that decode cycle survives the clear was open.
+     - medium
+     - The decode-cycle rule decides refusals and read data. A clear acts at the end of its last cycle and clears every event up to it, the decode cycle included. An event in the last cycle sets its ``IRQ_STATUS`` bit against the clear and is not counted by a statistic.
+     - top tests ``regs_meet_stat_clear`` and ``regs_meet_irq_clear``, which sweep the clear across the event
+   * - AP6
+     - It was not said whether the 4 wait states of a window read are an exact number that tests check.
+     - low
+     - The note says both numbers are exact, and that firmware should still not rely on the window-read number, which follows the read latency of the matrix RAM.
+     - the register model's wait states on every transfer that saw no reset, and the checker's ``window_read_latency``
+   * - AP7
+     - The decode cycle was defined twice, once in words that read as the second cycle after the setup phase. The rule for a transfer started during reset stood under Reset and under APB registers, and a row of Requests that meet (a take in the decode cycle of a ``JOB_SUBMIT``) repeated the decode-cycle rule.
+     - low
+     - Each rule is given once, under APB registers, and the row is removed.
+     - a read of the interface note, since no test can show it. The take stays covered by ``regs_meet_take_submit``.
+   * - AP8
+     - ``STATUS.SENSE_FLUSHED`` was listed but never defined. This lies outside the APB change.
+     - low
+     - The bit is clear from the first cycle after reset until the cycle in which ``sense_flush_req`` drops, and set from then on.
+     - top test ``regs_reset_values`` (``STATUS`` with the flush held and after it), and the flush poll of every register test that lets the flush end
