@@ -29,13 +29,22 @@ TEST_TIMEOUT ?= 300
 BUILD_TIMEOUT ?= 1800
 # Testbench warnings do not stop a test build, because make lint holds the shipped RTL to -Wall.
 # The test runner compiles the C++ itself on its own job pool, so these options stop at Verilation.
+# Verilator inlines every testbench task at each call, so a top-level test body becomes one function
+# of up to 40,000 lines. The lifetime passes, whose time grows steeply with a function's length,
+# took over 80% of the top-level Verilation on these and removed almost nothing, so they are off.
 VERILATOR_TEST_FLAGS ?= --main --exe --timing --assert --timescale 1ns/1ps --x-assign unique --x-initial unique \
-  -Wno-fatal
+  -Wno-fatal -fno-life -fno-life-post
 ONLY ?=
 VERILATOR_COVERAGE ?= verilator_coverage
-# The Verilator half of make test is built with coverage and keeps one data file a run.
-COVERAGE_FLAGS ?= --coverage-line --coverage-user
+# The Verilator half of make test is built with coverage and keeps one data file a run. Points are
+# placed in the RTL and the cover modules only, the files that make coverage counts.
+COVERAGE_FLAGS ?= --coverage-line --coverage-user dv/coverage_scope.vlt
 COVERAGE_DATA = $(BUILD)/test/coverage
+# At -O1 the RTL's evaluation compiles in the same time as at Verilator's -Os and is optimized
+# alike. The test bodies, which run once a test and make most of the top-level build's C++,
+# compile in a sixth of their -Os time at -O0.
+VERILATOR_MAKE_OPTIONS ?= OPT_FAST=-O1
+VERILATOR_BODY_MAKE_OPTIONS ?= OPT_FAST=-O0
 
 # TEST INPUTS
 # The testbenches read the codeword pool from this path unless a +POOL= plusarg names another.
@@ -148,7 +157,8 @@ test: $(CODE_POOL) $(REDUCED_POOLS)
 	  --timeout $(TEST_TIMEOUT) --build-timeout $(BUILD_TIMEOUT) --sim-command '$(SIM_COMMAND)' \
 	  --verilator $(VERILATOR) --sim-random-init '$(SIM_RANDOM_INIT)' \
 	  --verilator-flags '$(VERILATOR_TEST_FLAGS) $(COVERAGE_FLAGS)' --waivers $(WAIVERS) --only '$(ONLY)' \
-	  --coverage-dir $(COVERAGE_DATA)
+	  --coverage-dir $(COVERAGE_DATA) --make-options '$(VERILATOR_MAKE_OPTIONS)' \
+	  --body-make-options '$(VERILATOR_BODY_MAKE_OPTIONS)'
 
 # SYNTHESIS
 synth:
@@ -277,9 +287,18 @@ model: $(addprefix $(MODEL_DIR)/,$(MODELS))
 	exit $$status
 
 # LAYOUT
-# Each build is name:top:Z. The whole block is laid out at a reduced circulant size that keeps every
-# unit, and the slot buffer alone at full size with the plane RAM macros.
-PNR_BUILDS ?= top_z16:bs_ldpc_top:16 slot_buffer_z256:bs_slot_buffer:256
+# Each build is name:top:Z, then optionally a comma list of the top's parameters (NAME=VALUE) and
+# defines (+NAME=VALUE). The whole block is laid out at a reduced circulant size that keeps every
+# unit, and the slot buffer alone at full size with the plane RAM macros. One 1R1W RAM at the size of
+# the decoder's APP RAM at Z = 16 checks the routing of the register-file macros on its own.
+# The whole block keeps its units through synthesis (@MODULE), so that its netlist is proved against
+# the RTL unit by unit and the routed netlist against the synthesized one.
+PNR_TOP_UNITS := bs_apb_regs bs_job_scheduler bs_sense_rx bs_slot_buffer bs_output_formatter \
+  bs_defect_cache bs_stuck_learner bs_ldpc_decoder bs_dec_*
+PNR_COMMA := ,
+PNR_SPACE := $(subst x, ,x)
+PNR_BUILDS ?= top_z16:bs_ldpc_top:16:$(subst $(PNR_SPACE),$(PNR_COMMA),$(addprefix @,$(PNR_TOP_UNITS))) \
+  slot_buffer_z256:bs_slot_buffer:256 ram_app_z16:bs_ram_1r1w:16:WIDTH=96,DEPTH=144
 PNR_CORES ?= 4
 PNR_STEPS ?= synth layout proof
 
@@ -287,21 +306,24 @@ PNR_STEPS ?= synth layout proof
 pnr:
 	@status=0; \
 	for build in $(PNR_BUILDS); do \
-	  IFS=: read -r name top size <<< "$$build"; \
-	  $(PNR_RUN) $$name $$top $$size $(BUILD)/pnr/$$name $(PNR_CORES) '$(PNR_STEPS)' || status=1; \
+	  IFS=: read -r name top size settings <<< "$$build"; \
+	  $(PNR_RUN) $$name $$top $$size $(BUILD)/pnr/$$name $(PNR_CORES) '$(PNR_STEPS)' "$$settings" || status=1; \
 	done; \
 	$(MAKE) --no-print-directory gate-sim || status=1; \
 	exit $$status
 
 # GATE-LEVEL SIMULATION
 # The synthesized netlist of the reduced-size top runs the smoke test and the reset check from
-# unknown state, with the platform's cell models and the team's macro models.
+# unknown state, with the platform's cell models and the team's macro models. GATE_NETLIST names
+# another netlist, for example one synthesized with its units kept.
 GATE_SIZE := 16
 GATE_NETLIST ?= $(BUILD)/pnr/top_z16/synth/bs_ldpc_top.v
 GATE_DIR := $(BUILD)/gate_sim
 CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATE_TB_FILES := $(shell sed -n '/^dv\//p; /^+incdir+dv/p' dv/tb_top/tb_top.f)
+# The cover points bind to units by name and read their insides, which a netlist with its units
+# kept does not have, so they are left out.
+GATE_TB_FILES := $(filter-out dv/cover/%,$(shell sed -n '/^dv\//p; /^+incdir+dv/p' dv/tb_top/tb_top.f))
 
 gate-sim: build/code/pool_z$(GATE_SIZE).hex
 	@[ -f "$(GATE_NETLIST)" ] || { echo "gate-sim: $(GATE_NETLIST) not found, run make pnr" >&2; exit 1; }
