@@ -80,6 +80,9 @@ module bs_defect_cache_checker
     input logic                                     commit_busy,
     input tid_t                                     expander_tid,     // lookup being expanded
     input logic                                     expander_stale,
+    input tid_t                                     start_tid,        // lookup the start takes
+    input logic                                     expander_read,    // line read requested
+    input logic                                     expander_granted,
     // line state, miss-status registers and pins
     input logic [           NUM_LINES-1:0][1:0]     line_state,
     input logic [           NUM_LINES-1:0][LINE_TAG_W-1:0] line_tag,
@@ -643,5 +646,67 @@ module bs_defect_cache_checker
       result_valid && result_outcome == MASK_BUILT && !expander_stale |->
       mask_writes_q == (COL_W + 1)'(NUM_COLS))
   else $error("MASK_BUILT after %0d M words", mask_writes_q);
+
+  // MASK RESULT BOUND
+  // A live fill owner gets its result within the bound, counted from the R handshake of the
+  // fill's last beat. A cycle in which the expander's line read is refused is not counted, and
+  // every expansion of a lookup that became a waiting owner after this one and starts ahead of it
+  // buys one expansion period.
+  localparam int MASK_RESULT_CYCLES = 717;
+  localparam int FILL_END_CYCLES = 4;
+  localparam int EXPANSION_PERIOD = 231;
+
+  logic [NUM_CLIENTS-1:0] owner_ready;  // a waiting lookup's transaction ends
+  logic                   read_refused;
+
+  assign read_refused = expander_read && !expander_granted;
+
+  always_comb begin
+    for (int client = 0; client < NUM_CLIENTS; client++) begin
+      owner_ready[client] = join_valid[client] && !join_ready[client] &&
+          ((!join_write[client] && fill_done && join_mshr[client] == fill_done_mshr) ||
+           (join_write[client] && commit_done && !commit_error));
+    end
+  end
+
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_mask_bound
+    logic                 timing_q;
+    logic [GEN_W-1:0]     gen_q;
+    int                   charged_q;
+    logic [NUM_SLOTS-1:0] later_q;  // slots that became waiting owners after this one
+    logic                 fill_owner;
+    logic                 served;
+    logic                 passed;
+
+    assign fill_owner = owner_ready[slot] && !join_write[slot] && slot_live[slot];
+    assign served = result_valid && result_tid.slot == SLOT_W'(slot);
+    assign passed = expander_start && start_tid.slot != SLOT_W'(slot) &&
+        later_q[start_tid.slot];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        timing_q <= 1'b0;
+      end else if (fill_owner) begin
+        timing_q <= 1'b1;
+        gen_q <= slot_gen[slot];
+        charged_q <= FILL_END_CYCLES + 1;
+        later_q <= '0;
+      end else if (timing_q) begin
+        if (served || !slot_live[slot] || slot_gen[slot] != gen_q) begin
+          timing_q <= 1'b0;
+        end
+        charged_q <= charged_q + (read_refused ? 0 : 1) - (passed ? EXPANSION_PERIOD : 0);
+        later_q <= later_q | owner_ready[NUM_SLOTS-1:0];
+        if (expander_start) begin
+          later_q[start_tid.slot] <= owner_ready[start_tid.slot];
+        end
+      end
+    end
+
+    mask_result_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        timing_q && slot_live[slot] && slot_gen[slot] == gen_q |-> charged_q <= MASK_RESULT_CYCLES)
+    else $error("slot %0d waits %0d cycles for its mask result", slot, charged_q);
+  end
 
 endmodule
