@@ -8,7 +8,8 @@ Missed targets
 
 - Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz by 18 ps (total -71 ps, 319,571 cells) on four paths in the defect cache, from the fill's done line through the tag stage's answer start to the held line's way (``hold_way_q``). They are 28 cells deep and cross two nets of about 90 loads that synthesis leaves unbuffered. Every other path has more than 58 ps, every path outside the defect cache more than 100 ps, and synthesis's own estimate of the layout meets the clock with 34 ps to spare, on another path of the cache. The APB read no longer limits, because the request is registered in the setup phase (interface note, section APB registers). The worst path moves with any change of the text, by up to a few hundred picoseconds on these paths: the same RTL built with two other seeds of synthesis put them at -19 ps and -280 ps, and the second also put the learner's capture select into its lists at -48 ps. The fix belongs in the defect cache.
 - Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
-- The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots earlier forms of the lists and selection harnesses did not decide in k-induction, pdr or bounded runs of 10 to 20 minutes each, the present forms were not run at that size, and there the properties rest on the learner checker's assertions in simulation. Not proved is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first and one expansion alone takes 144 cycles, past the 24 and 40 cycles the cache proofs reach. No proof of it was attempted, and the specification gives no bound in cycles. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
+- The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots earlier forms of the lists and selection harnesses did not decide in k-induction, pdr or bounded runs of 10 to 20 minutes each, the present forms were not run at that size, and there the properties rest on the learner checker's assertions in simulation. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
+- The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part: the expander is idle again at most 231 cycles after a start, a refused line read not counted (``mask_expander``, k-induction at depth 6 on the expander alone, Z = 16). The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions ahead of it, was not put to a formal proof, because a run from reset cannot reach 3 x 231 cycles and no inductive harness of the tag stage's serving order was written. It rests on the cache checker's ``mask_result_bound`` in simulation. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, because with lookups free such a slot can pass a waiting owner again and again. Whether the scheduler's job flow can do so within an expansion was not studied.
 
 Verification weaknesses
 -----------------------

@@ -339,6 +339,8 @@ Lookups pass two stages. The address stage forms the entry address from the key,
 
 The learner's answer comes at most 9 cycles after the R handshake of the last beat of the fill its lookup waits on, also when the lookup joined that fill after the beat. The fill ends 4 cycles after the beat, the answer stream starts in the next cycle and its header read takes 4 more. Nothing queues ahead of it, because the answer stream serves only the learner, the learner has one lookup at a time and the answer stream has the first claim on the line RAM's read port.
 
+A scheduler lookup that waits on a fill gets its result at most 717 cycles after the R handshake of the fill's last beat, while its slot stays live. The fill ends 4 cycles after the beat. An expansion takes at most 231 cycles from its start to the next start: 20 cycles to read the line (17 reads and the port's 3 cycles of latency), a cycle for each of the 144 columns and of the at most 64 slots, the flush, the report and the idle cycle. Ahead of the lookup's own expansion can come the rest of a dropped lookup's line read (at most 20 cycles) and two expansions of the other slots, so the bound is 4 + 20 + 3 x 231 cycles. Two cases add to the bound: a cycle in which the answer stream's line read is granted ahead of the expander's adds one cycle, and an expansion of a lower slot whose lookup became a waiting owner after this one adds 231 cycles.
+
 Mask expander
 ~~~~~~~~~~~~~
 

@@ -647,6 +647,11 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - bounded, 40 cycles (``defect_cache-answer``)
      - ``learn_answer_after_fill`` and the five above
      - passes
+   * - the mask expander is idle again at most 231 cycles after a start, a cycle in which its line read is refused not counted, with the load's reads, the data in flight and the expansion's columns and slots tied to the count as lemmas
+     - ``bs_mask_expander``, Z = 16, line read data, grants and live bits free, the port's 3-cycle read latency modelled, the header of a line counting at most 64 slots, a start only while idle
+     - full, k-induction at depth 6, 5 s (``mask_expander``)
+     - ``mask_result_bound`` (its expander part)
+     - passes
    * - a frame issues no iteration past its limit, and the write-back of the last edge of its limit pass is followed by its done two cycles later
      - ``bs_dec_issue`` with ``bs_dec_term``, the pipeline between them an in-order queue of up to 4 edges with a free delay, matrix stream, hazards and records free
      - full, pdr
@@ -715,6 +720,8 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``stuck_learner``
    * - the issue stage flags the limit pass one iteration late
      - ``dec_term``
+   * - the expander steps one column past the last before its flush
+     - ``mask_expander``, whose induction then fails
    * - the end decision ignores the limit flag and ends a frame only on early termination
      - ``dec_term``
    * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
@@ -746,7 +753,7 @@ Four faults were also applied to copies of the tree and run in the simulator wit
 
 For the four faults in the lists and the selection, the proof itself failed its induction, and a bounded run of the same harness (depth 24, or 40 for the selection) found a counterexample at the cycle given. The two faults in the scan were run in the bounded form only (depth 20). In every one of them an induction lemma failed first, ahead of the property it supports.
 
-The bound on the scheduler's mask result once DRAM responds is not proved. The waiting fill owners go to the mask expander lowest slot first and each expansion writes 144 words, so with live bits free a slot can be passed over again and again, and no fixed bound follows from the cache alone. No proof of it was attempted, because one expansion alone takes 144 cycles, past the reach of the cache harness's bounded runs. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
+The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part. The header count of at most 64 slots is assumed, because a line the expander reads has passed the fill's checks or holds the learner's entry. A first run of the ``mask_expander`` harness with abc pdr and no lemmas had not decided after about 4 minutes and was stopped. The second, with the lemmas above and k-induction, passes. The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it, has no formal proof. A run from reset cannot reach 3 x 231 cycles, and no inductive harness of the tag stage's serving order was written. The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat), leaves out the cycles in which the expander's line read is refused, and allows 231 cycles for each expansion of a slot whose lookup became a waiting owner after the one timed. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Running the tests in CI
 -----------------------
