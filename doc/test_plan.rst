@@ -721,7 +721,7 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
    * - the issue stage flags the limit pass one iteration late
      - ``dec_term``
    * - the expander steps one column past the last before its flush
-     - ``mask_expander``, whose induction then fails
+     - ``mask_expander`` (its induction fails), and a bounded run of its harness at cycle 166, where the expander reaches column 144
    * - the end decision ignores the limit flag and ends a frame only on early termination
      - ``dec_term``
    * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
