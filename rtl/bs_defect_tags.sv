@@ -84,7 +84,7 @@ module bs_defect_tags
   entry_addr_t [NUM_MSHRS-1:0]              mshr_addr_q;
   logic                                     hold_q;
   logic        [LINE_W-1:0]                 hold_line_q;
-  logic        [CACHE_WAYS-1:0]             hold_way_q;  // held line in the stage's set, one-hot
+  logic        [CACHE_WAYS-1:0]             hold_way;  // held line in the stage's set, one-hot
 
   // TAG STAGE REGISTER
   logic                                     stage_valid_q;
@@ -290,7 +290,7 @@ module bs_defect_tags
           fill_done_line[WAY_W-1:0] == WAY_W'(way)) begin
         way_state[way] = !fill_done_bad ? LINE_VALID : fill_rebuild ? LINE_REBUILD : LINE_INVALID;
       end
-      if (commit_done && hold_way_q[way]) begin
+      if (commit_done && hold_way[way]) begin
         way_state[way] = !commit_error ? LINE_VALID : refill ? LINE_FILLING : LINE_INVALID;
       end
 
@@ -340,7 +340,7 @@ module bs_defect_tags
            on_way(stage_set_hot_q, fill_done_line, WAY_W'(way))) ||
           (expander_pin && on_way(stage_set_hot_q, expander_pin_line, WAY_W'(way))) ||
           (answer_pin && on_way(stage_set_hot_q, answer_pin_line, WAY_W'(way))) ||
-          (hold_event && hold_way_q[way]);
+          (hold_event && hold_way[way]);
       for (int client = 0; client < NUM_CLIENTS; client++) begin
         way_pinned[way] = way_pinned[way] ||
             (join_holds_line[client] && on_way(stage_set_hot_q, join_line_q[client], WAY_W'(way)));
@@ -747,8 +747,9 @@ module bs_defect_tags
   end
 
   // The held line's way in the stage's set is registered, because the pins and the victim choice
-  // that read it sit on the stage's load path. Each compare is made ahead of the load and answer
-  // selects, which come late.
+  // that read it sit on the stage's load path. The way of a new answer is registered beside the
+  // kept way and picked a cycle later by a copy of the answer start, which keeps that late,
+  // heavily loaded select off these flops.
   function automatic logic [CACHE_WAYS-1:0] way_of(logic [LINE_W-1:0] line,
                                                    logic [SET_W-1:0] line_set);
     way_of = '0;
@@ -757,19 +758,33 @@ module bs_defect_tags
     end
   endfunction
 
+  logic                  answer_started_q;
+  logic [CACHE_WAYS-1:0] answer_way_q;
+  logic [CACHE_WAYS-1:0] kept_way_q;
   logic [CACHE_WAYS-1:0] hold_way_loaded;
   logic [CACHE_WAYS-1:0] answer_way_loaded;
   logic [CACHE_WAYS-1:0] answer_way_kept;
 
+  assign hold_way          = answer_started_q ? answer_way_q : kept_way_q;
   assign hold_way_loaded   = way_of(hold_line_q, in_set);
   assign answer_way_loaded = way_of(answer_line, in_set);
   assign answer_way_kept   = way_of(answer_line, set);
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_started_q <= 1'b0;
+    end else begin
+      answer_started_q <= answer_start;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (in_ready && in_valid) begin
-      hold_way_q <= answer_start ? answer_way_loaded : hold_way_loaded;
-    end else if (answer_start) begin
-      hold_way_q <= answer_way_kept;
+      answer_way_q <= answer_way_loaded;
+      kept_way_q   <= hold_way_loaded;
+    end else begin
+      answer_way_q <= answer_way_kept;
+      kept_way_q   <= hold_way;
     end
   end
 
