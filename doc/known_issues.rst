@@ -6,7 +6,6 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz by 18 ps (total -71 ps, 319,571 cells) on four paths in the defect cache, from the fill's done line through the tag stage's answer start to the held line's way (``hold_way_q``). They are 28 cells deep and cross two nets of about 90 loads that synthesis leaves unbuffered. Every other path has more than 58 ps, every path outside the defect cache more than 100 ps, and synthesis's own estimate of the layout meets the clock with 34 ps to spare, on another path of the cache. The APB read no longer limits, because the request is registered in the setup phase (interface note, section APB registers). The worst path moves with any change of the text, by up to a few hundred picoseconds on these paths: the same RTL built with two other seeds of synthesis put them at -19 ps and -280 ps, and the second also put the learner's capture select into its lists at -48 ps. The fix belongs in the defect cache.
 - Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots earlier forms of the lists and selection harnesses did not decide in k-induction, pdr or bounded runs of 10 to 20 minutes each, the present forms were not run at that size, and there the properties rest on the learner checker's assertions in simulation. Not proved is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first and one expansion alone takes 144 cycles, past the 24 and 40 cycles the cache proofs reach. No proof of it was attempted, and the specification gives no bound in cycles. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 
@@ -42,7 +41,7 @@ Design weaknesses
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
-- Synthesis leaves the whole block 34 ps in its own estimate of the layout, on a path of the defect cache, so the full-size block may miss 480 MHz after layout until the cache's paths above are fixed.
+- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +57 ps (total 0 ps, 321,096 cells), worst on the held line's way candidates in the defect cache's tag stage, but its own estimate of the layout leaves only 5 ps, on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``). We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped, so the layout of the full-size block may miss 480 MHz on this path. The worst paths move with any change of the text: other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps before this fix. Neither was changed, because in this build both have more than 200 ps.
 - Hold repair of the whole block at Z = 16 needs about 70,000 buffers. The 50 ps clock uncertainty counts at hold, so registers that keep their value through a multiplexer on their own output fail by a few picoseconds (54,651 such paths, 41,562 of them in the slot buffer, whose RAMs are flops at Z = 16). The ports' virtual clock takes one latency for both corners, so about 640 port paths fail hold by up to 210 ps before repair. No timing mode per corner is used.
 - The port delays are given against the virtual clock ``clk_ports``, which the layout aligns with the clock tree. The slot buffer alone then needs about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

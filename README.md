@@ -89,7 +89,7 @@ Each figure names the make target that measured it. The targets are the customer
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 59 against 63, 0.94 times, no success on another word | `make fer` |
 | frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 60 against 363 at w = 3.45, 0.17 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
-| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | -18 ps, total -71 ps, on four paths in the defect cache from the fill's done line to the held line's way in the tag stage (missed, see the known issues), 319,571 cells, 149 macros | `make synth SYNTH_TOP=bs_ldpc_top` |
+| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +57 ps, total 0 ps, worst on the held line's way candidates in the defect cache's tag stage, 321,096 cells, 149 macros; synthesis's own estimate of the layout leaves 5 ps, on the table address into the tag compares (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, 193,200 cells, 113 macros | `make synth` |
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +407 / +37 ps, BC +818 / +2 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
 | whole block at Z = 16 after layout | at least 0 ps, clean, proved | not finished after four attempts: after global route +37.6 ps setup (WC) and +1.4 ps hold (BC), then 2,429 violations after detailed route and the extraction refused (missed, see the known issues) | `make pnr` (build `top_z16`) |
@@ -99,4 +99,4 @@ Each figure names the make target that measured it. The targets are the customer
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
 | register header against the interface note and the register model | no difference | 23 registers, 52 fields, 15 reset values and 29 codes, no difference | `make lint` |
 
-The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0: the whole block misses 480 MHz in synthesis by 18 ps and its layout at Z = 16 does not close. Both are listed in the known issues.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0: its layout at Z = 16 does not close, and synthesis's own estimate of the layout leaves only 5 ps at 480 MHz. Both are listed in the known issues.
