@@ -276,12 +276,17 @@ class Runner:
         # A testbench module that is not inlined into the top, such as one holding a class, puts its
         # name between the two parts.
         body = re.compile(r"_eval_initial__TOP__(\w+__)?Vtiming")
+        # A file too large for a group is compiled as a unit of its own and is listed beside the
+        # groups, so the units are taken from the fast list rather than from the group files.
+        classes_file = directory / f"V{top}_classes.mk"
+        classes = classes_file.read_text() if classes_file.is_file() else ""
+        fast = re.search(r"^VM_CLASSES_FAST \+= \\\n((?:  \S+ \\\n)*)", classes, re.M)
         bodies = []
-        for unit in sorted(directory.glob(f"V{top}_vm_classes_*.cpp")):
-            if "_Slow" in unit.name:
-                continue
+        for stem in sorted(fast.group(1).split()[::2] if fast else []):
+            unit = directory / f"{stem}.cpp"
+            parts = re.findall(r'^#include "([^"]+\.cpp)"', unit.read_text(), re.M) or [unit.name]
             names = []
-            for part in re.findall(r'^#include "([^"]+\.cpp)"', unit.read_text(), re.M):
+            for part in parts:
                 names.extend(definition.findall((directory / part).read_text(errors="replace")))
             if names and all(body.search(name) for name in names):
                 bodies.append(unit.with_suffix(".o").name)
