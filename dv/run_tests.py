@@ -276,6 +276,9 @@ class Runner:
         # A testbench module that is not inlined into the top, such as one holding a class, puts its
         # name between the two parts.
         body = re.compile(r"_eval_initial__TOP__(\w+__)?Vtiming")
+        # An initial block that loops forever, such as a BFM or a monitor, runs every cycle, so its
+        # unit keeps the build's level.
+        forever = re.compile(r"^    while \(true\) \{$", re.M)
         # A file too large for a group is compiled as a unit of its own and is listed beside the
         # groups, so the units are taken from the fast list rather than from the group files.
         classes_file = directory / f"V{top}_classes.mk"
@@ -286,9 +289,12 @@ class Runner:
             unit = directory / f"{stem}.cpp"
             parts = re.findall(r'^#include "([^"]+\.cpp)"', unit.read_text(), re.M) or [unit.name]
             names = []
+            endless = False
             for part in parts:
-                names.extend(definition.findall((directory / part).read_text(errors="replace")))
-            if names and all(body.search(name) for name in names):
+                text = (directory / part).read_text(errors="replace")
+                names.extend(definition.findall(text))
+                endless = endless or forever.search(text) is not None
+            if names and not endless and all(body.search(name) for name in names):
                 bodies.append(unit.with_suffix(".o").name)
         if not bodies:
             return makefile
