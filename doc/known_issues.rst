@@ -25,7 +25,7 @@ Verification weaknesses
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
 - Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. ``make gate-sim`` passed on a Z = 16 netlist synthesized from the RTL before the column-weight rule, the scheduler's lookup fix and the review's module splits, and was not run again on the final RTL. The synthesized netlist of ``top_z16`` has no equivalence proof, because a 1,500 s run of the proof gave no answer.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
-- CI time is measured only on this 8-core machine, and not yet with the present Verilator builds. On 2 cores it is estimated at about 70 minutes from the CPU totals, not measured. The estimate takes a top-level Verilator build at about 12 CPU minutes (34 s of Verilation, the compile estimated from single C++ units) against about 47 before, when a clean-clone run timed out both top-level builds. The runner gives each build every job in turn, so a top-level build should end in about 10 of its 30 minutes on 2 cores. The scheduler's ownership proof, whose pdr takes 8 to 20 minutes here, runs on a single job beside the tests.
+- The whole CI time is measured only on this 8-core machine. A ``.ci/run`` limited to 2 cores gave the Z = 256 top-level Verilator build 875 s (51 s of Verilation, 823 s of compile) with the formal side on one of the two cores, which leaves less than half of the 1,800 s ``BUILD_TIMEOUT`` in hand. On fewer than four cores the formal side now starts after ``make test``, so the builds have both cores. If the proof took a third of the two cores throughout the compile, the build would come to about 620 s on them, which is an estimate and has not been measured. The compile levels changed as well (test plan, section Running the tests in CI): the Z = 256 build compiles about 38 s of CPU longer, to keep its every-cycle testbench processes at ``-O1``, and the ``tb_decoder`` build is unchanged. Still inlined at every call are the testbench helpers that wait on the clock, and the decoder testbench's test bodies share a C++ file with the top's evaluation, which keeps that file, nearly all of the ``tb_decoder`` compile, at ``-O1``.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
 
 Design weaknesses

@@ -672,7 +672,7 @@ These properties are not proved yet: the learner's lists and selection (above), 
 Running the tests in CI
 -----------------------
 
-CI runs two sides at once. The foreground runs ``make test``, ``make mutants`` and ``make mutants-equiv`` with every job. The background runs ``make lint``, ``make elab`` and ``make formal`` with a quarter of the jobs (at least one), because they need nothing from the tests and the scheduler's ownership proof holds one core for over ten minutes. The background log is printed after the foreground's.
+CI runs two sides at once. The foreground runs ``make test``, ``make coverage``, ``make mutants`` and ``make mutants-equiv`` with every job. The background runs ``make lint``, ``make elab`` and ``make formal`` with a quarter of the jobs (at least one), because they need nothing from the tests and the scheduler's ownership proof holds one core for over ten minutes. On fewer than four cores the background starts only when ``make test`` has ended, so that the Verilator builds are not slowed by the proof, and it then runs beside coverage and the mutants. The background log is printed after the foreground's.
 
 ``make test`` takes its work from one pool of ``JOBS`` jobs. A Verilator build is Verilated on one job, and its C++ is then compiled by make on a jobserver that the test runner shares with the runs, so ``make test`` never runs more than ``JOBS`` processes at once. The Verilator builds run one at a time, the largest testbench first, and no run starts while a build compiles, so each compile gets every job that it can use and each build keeps its own ``BUILD_TIMEOUT`` on two cores as on eight. Beside the builds go the first simulator run of each testbench, which fills its build cache, then the other runs, those of the largest testbenches first. The runner prints each build's Verilation and compile times on its ``BUILD`` line.
 
@@ -724,10 +724,36 @@ A CPU figure below is the user and system time of the processes, which we give w
 
 Most of the top-level build's C++ is still testbench code, because Verilator inlines the testbench's module tasks and functions at every call, and the Z = 16 build carries the same testbench. The APB transfer, which made 24,846 of the build's 27,660 clock waits, and the register accesses are now class tasks, which are compiled once, and the reference model's entry functions are not inlined. Verilator's lifetime passes took 278 s of the 334 s of the old Verilation in the inlined test bodies and are turned off. Compiled alone, the largest test file of the old build took 150 s at ``-Os``, 62 s at ``-O1`` and 25 s at ``-O0``, and a file of the RTL's evaluation 21 s, 21 s and 12 s. The builds are therefore compiled at ``-O1``, and the C++ units that hold only test bodies, which run once a test, at ``-O0``.
 
+Verilator writes a file that is too large for a group as a unit of its own, beside the groups, and the runner classifies these units as well. A unit that holds an initial block looping forever keeps ``-O1``, because such a block (the DRAM slave's cycle loop, the statistics monitor of the top-level testbench) runs every cycle. With the DRAM slave's unit at ``-O0``, ``defect_random`` ran 6 to 10 % slower in Verilator. Compiled alone with the build's own options, the units concerned took:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 25 25
+
+   * - Unit
+     - ``-O1``
+     - ``-O0``
+   * - Z = 256, DRAM slave's loop with a test body, 1.0 MB (stays at ``-O1``)
+     - 69 s CPU
+     - 24 s CPU
+   * - Z = 256, group with the statistics monitor (now at ``-O1``)
+     - 52 s CPU
+     - 14 s CPU
+   * - Z = 16, one of two units of test bodies outside a group (now at ``-O0``)
+     - 32 s CPU
+     - 16 s CPU
+   * - ``tb_decoder``, the file with the test bodies and the top's evaluation (stays at ``-O1``)
+     - 733 s CPU
+     - 55 s CPU
+
+The Z = 256 build therefore compiles about 38 s of CPU longer than before. The Z = 16 build gains its two units outside a group at ``-O0`` and returns the two groups with such blocks to ``-O1``, and it was not timed as a whole. With the monitor's unit at ``-O1`` the Z = 256 binary ran ``defect_random`` in 83 s of CPU against 93 s, and ``flow_gaussian`` in 68 s against 77 s, with the same output, cycle counts included. Each pair ran at the same time on the shared machine.
+
+The ``tb_decoder`` build is small enough to need no groups. Its RTL is inlined into the top, so one file of 4.5 MB holds the test bodies (the main test's coroutine is 40,533 of its 42,821 lines) and also the top's evaluation functions, which run every cycle. The runner compiles a unit at ``-O0`` only when every function in it is a test body, so this file stays at ``-O1``. Its 733 s of CPU alone at ``-O1`` are nearly all of the build's compile, against 55 s at ``-O0``, and whether the top's evaluation can run at ``-O0`` without slowing the decoder tests has not been measured. The RTL's sequential logic is in a second file of 2.7 MB.
+
 We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
 - On 8 cores the estimate is about 20 minutes.
-- On 2 cores it is about 70 minutes. Each build there has both jobs of the foreground, shared only with the background's one job, so a top-level build should take about 10 minutes of its 30-minute ``BUILD_TIMEOUT``.
+- On 2 cores it is about 70 minutes. A ``.ci/run`` limited to 2 cores, with the background's one job beside the builds, took 875 s for the Z = 256 build (51 s of Verilation, 823 s of compile), more than half of its 30-minute ``BUILD_TIMEOUT``. The background now waits for ``make test`` there, so each build has both cores to itself.
 
 The figures of the old ``make test`` and of the ownership proof come from the last CI run that ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. Neither estimate has been checked by a CI run with the present builds.
 

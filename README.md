@@ -54,9 +54,9 @@ The list of what is missing or failing is in [doc/known_issues.rst](doc/known_is
 
 ## Build and test
 
-The test command is `make lint elab test coverage formal mutants mutants-equiv`. CI (`.ci/run`) runs it as two chains side by side, `make lint elab formal` on a quarter of the cores and `make test coverage mutants mutants-equiv` on all of them, and fails if either fails. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
+The test command is `make lint elab test coverage formal mutants mutants-equiv`. CI (`.ci/run`) runs it as two chains side by side, `make lint elab formal` on a quarter of the cores and `make test coverage mutants mutants-equiv` on all of them, and fails if either fails. On fewer than four cores the first chain starts only after `make test`, to leave the Verilator builds both cores. It needs Verilator, slang, Verible, Yosys with eqy and SymbiYosys, Python 3 with NumPy, and the EDA tools described in [tools/README.rst](tools/README.rst), which also says which tool runs each step.
 
-The Verilator half of `make test` builds each testbench once, with coverage points in the RTL and the cover modules only ([dv/coverage_scope.vlt](dv/coverage_scope.vlt)), because `make coverage` counts nothing else. The builds skip Verilator's lifetime passes. Their C++ is compiled at `-O1` (`VERILATOR_MAKE_OPTIONS`), except the units that hold only test bodies, which run once a test and are compiled at `-O0` (`VERILATOR_BODY_MAKE_OPTIONS`). The test runner builds them one at a time, the largest first, holds back the runs while a build compiles so that the compile has every job, and prints the Verilation and compile times of each build on its `BUILD` line. `BUILD_TIMEOUT` (1,800 s) covers both parts of a build and `TEST_TIMEOUT` (300 s) each run.
+The Verilator half of `make test` builds each testbench once, with coverage points in the RTL and the cover modules only ([dv/coverage_scope.vlt](dv/coverage_scope.vlt)), because `make coverage` counts nothing else. The builds skip Verilator's lifetime passes. Their C++ is compiled at `-O1` (`VERILATOR_MAKE_OPTIONS`), except the units that hold only test bodies, which run once a test and are compiled at `-O0` (`VERILATOR_BODY_MAKE_OPTIONS`). This includes a file of test bodies that Verilator compiles as a unit of its own because it is too large for a group. A unit holding an initial block that loops forever, such as a BFM or a monitor, runs every cycle and keeps `-O1`. The test runner builds them one at a time, the largest first, holds back the runs while a build compiles so that the compile has every job, and prints the Verilation and compile times of each build on its `BUILD` line. `BUILD_TIMEOUT` (1,800 s) covers both parts of a build and `TEST_TIMEOUT` (300 s) each run.
 
 Verilator inlines a module task or function at every call, and the top-level tests reach the same helpers from hundreds of places. A testbench task that waits on the clock and is called that often goes in a class, as the APB master's transfer does, and a function that reads nothing outside itself is marked `/*verilator no_inline_task*/`.
 
