@@ -748,7 +748,7 @@ Verilator writes a file that is too large for a group as a unit of its own, besi
 
 The Z = 256 build therefore compiles about 38 s of CPU longer than before. The Z = 16 build gains its two units outside a group at ``-O0`` and returns the two groups with such blocks to ``-O1``, and it was not timed as a whole. With the monitor's unit at ``-O1`` the Z = 256 binary ran ``defect_random`` in 83 s of CPU against 93 s, and ``flow_gaussian`` in 68 s against 77 s, with the same output, cycle counts included. Each pair ran at the same time on the shared machine.
 
-The ``tb_decoder`` build is small enough to need no groups. Its RTL is inlined into the top, so one file of 4.5 MB holds the test bodies (the main test's coroutine is 40,533 of its 42,821 lines) and also the top's evaluation functions, which run every cycle. The runner compiles a unit at ``-O0`` only when every function in it is a test body, so this file stays at ``-O1``. Its 733 s of CPU alone at ``-O1`` are nearly all of the build's compile, against 55 s at ``-O0``, and whether the top's evaluation can run at ``-O0`` without slowing the decoder tests has not been measured. The RTL's sequential logic is in a second file of 2.7 MB.
+The ``tb_decoder`` build is small enough to need no groups. Its RTL is inlined into the top, so one file of 4.5 MB holds the test bodies (the main test's coroutine is 40,533 of its 42,821 lines) and also the top's evaluation functions, which run every cycle. The runner compiles a unit at ``-O0`` only when every function in it is a test body, so this file stays at ``-O1``. Its 733 s of CPU alone at ``-O1`` are nearly all of the build's compile, against 55 s at ``-O0``, With that file alone at ``-O0`` and the rest at ``-O1``, ``dec_random`` ran in 89 s of CPU against 84 s, with the same end time, the two run at the same time. The runner does not yet compile such a mixed unit at ``-O0``. The RTL's sequential logic is in a second file of 2.7 MB.
 
 We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
