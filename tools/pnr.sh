@@ -132,13 +132,14 @@ if [ $units -eq 1 ]; then
   sed 's/^/  /' "$out_dir/units/results.txt" >> "$summary" 2>/dev/null || true
   elapsed "unit proofs"
 
-  # Both netlists hold the same registers under the same names, so they are compared one to one.
+  # Both netlists hold the same registers under the same names, so they are compared one to one,
+  # and the macros are the Liberty cells of both.
   echo "pnr $name: equivalence of the routed and the synthesized netlist"
   cp "$synth_dir/$top.v" "$proof_dir/in/$top.synth.v"
   cat > "$proof_dir/job.yaml" <<JOB
 input_paths:
-  - ['in/$top.synth.v', 'in/$top.ref.v.boxes']
-  - ['in/6_final.v', 'in/$top.ref.v.boxes']
+  - ['in/$top.synth.v']
+  - ['in/6_final.v']
 verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$lib_list]
