@@ -47,11 +47,11 @@ expand() {
 }
 expand "$list"
 
-# Slow-corner libraries of the standard cells and every macro with a model
+# Slow-corner libraries of the standard cells. The macros are boxes of the reference, whose file of
+# boxes serves both sides, so their libraries are left out.
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
-for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib* \
-  $(for model in rtl/macros/fake*.sv; do echo "$lib_dir/$(basename "$model" .sv).lib"; done); do
+for lib in "$lib_dir"/asap7sc7p5t_{AO,INVBUF,OA,SEQ,SIMPLE}_RVT_SS_nldm_*.lib*; do
   base=$(basename "$lib" .gz)
   case $lib in
     *.gz) gunzip -c "$lib" > "$out_dir/in/$base" ;;
@@ -75,7 +75,7 @@ for unit in $units; do
   done
   boxes=()
   for model in rtl/macros/fake*.sv; do
-    boxes+=(--blackbox "$(basename "$model" .sv)")
+    boxes+=(--blackbox "$(basename "$model" .sv)" "$model")
   done
   for child in $kept_below; do
     boxes+=(--blackbox "$child")
