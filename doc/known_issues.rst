@@ -7,7 +7,6 @@ Missed targets
 --------------
 
 - Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz in its own estimate of layout, by 54 ps (total -72 ps) on the APB read from ``psel`` to the read-data register, whose input delay takes 40 % of the period. The worst path moves between runs by tens of picoseconds: two fixes made here (the learner's capture select decoded before its register, and the held line's way registered in the cache's tag stage) removed the earlier worst paths at -32 and -4 ps, the same RTL with the first form of the second fix gave -0.08 ps, and the RTL before these changes gave +27 ps. The next step is to register the APB request before the read multiplexer, which costs one wait state on every register access and changes the interface note.
-- Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
 - The formal proofs of the learner's lists (no position twice, at most 64 slots) and of its overflow selection did not decide in several forms of their harnesses (k-induction, pdr and bounded runs of 10 to 20 minutes each), so ``learn_lists`` and ``learn_select`` are not in ``make formal``. These properties rest on the learner checker's assertions in simulation, and the lists harness assumes the scan's probe and find order, which no proof gives. Not proved either is a bound on the scheduler's mask result once DRAM responds, because fill owners reach the mask expander lowest slot first. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 
 Verification weaknesses
@@ -23,7 +22,7 @@ Verification weaknesses
 - The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
 - ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
-- Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. ``make gate-sim`` passed on a Z = 16 netlist synthesized from the RTL before the column-weight rule, the scheduler's lookup fix and the review's module splits, and was not run again on the final RTL. The synthesized netlist of ``top_z16`` has no equivalence proof, because a 1,500 s run of the proof gave no answer.
+- Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the Z = 16 netlist that was laid out and on the netlist with its units kept, both of the RTL of this layout. It was not run on the netlist of the committed ``make pnr``.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
 - CI time is measured only on this 8-core machine (30 minutes for ``.ci/run`` with other work beside it). On 2 cores it is estimated at about 102 minutes from the CPU totals, not measured. There the top-level Verilator build may exceed ``BUILD_TIMEOUT`` (1,800 s), and the scheduler's ownership proof, whose pdr takes 8 to 20 minutes here, runs on a single job beside the tests.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
@@ -43,6 +42,7 @@ Design weaknesses
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
 - Synthesis leaves the whole block no margin in its own estimate of layout, so the full-size block will miss 480 MHz after layout until the paths above are fixed.
-- Hold repair of the whole block at Z = 16 needs about 70,000 buffers. The 50 ps clock uncertainty counts at hold, so registers that keep their value through a multiplexer on their own output fail by a few picoseconds (54,651 such paths, 41,562 of them in the slot buffer, whose RAMs are flops at Z = 16). The ports' virtual clock takes one latency for both corners, so about 640 port paths fail hold by up to 210 ps before repair. No timing mode per corner is used.
-- The port delays are given against the virtual clock ``clk_ports``, which the layout aligns with the clock tree. The slot buffer alone then needs about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap.
+- The layout of the whole block at Z = 16 that closes (``make pnr``, build ``top_z16``, second attempt) was not made by the committed flow end to end. Its netlist was synthesized without kept units, and it is tied to the unit proofs by a proof of that netlist against the one with its units kept. Its second attempt went on from the routed design of the first with the repair on extracted routes, which the flow now runs before the fillers. It was laid out on the RTL before the registered APB request, the learner's rebuild of a corrupted entry and the learner's list size as a parameter, so it must be run again on the final RTL.
+- The slot buffer alone at Z = 256 needed about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap. That layout was made before the hold uncertainty of 20 ps and the timing mode for each corner, and it was not run again since. A run started for this was stopped in placement for lack of time.
+- The unit proofs of ``top_z16`` let an x of the source take any value in the netlist (``golden_x: dont_care``) in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

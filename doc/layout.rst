@@ -30,9 +30,17 @@ it out at a reduced circulant size and place the full-size plane RAMs in a unit 
      - ``bs_slot_buffer``
      - 256
      - the 18 channel-plane RAMs (``fakeram7_256x256``) of the three slots at full size
+   * - ``ram_app_z16``
+     - ``bs_ram_1r1w``
+     - 16
+     - one 1R1W RAM of 96 x 144 bits, the decoder's APP RAM at Z = 16, on four register-file macros
+       (``fakeregfile_128x64``), to check their routing on its own
 
 ``BS_Z`` sets the circulant size. At Z = 16 the plane RAMs of the slot buffer fall under the
 4,096-bit limit of the RAM wrapper and become flops, which is why the full-size unit build is needed.
+A build may also set parameters of its top and defines, and name units that synthesis keeps (the
+Makefile's ``PNR_BUILDS``). ``top_z16`` keeps the top's eight units and the decoder's ``bs_dec_*``
+units, so that its netlist can be proved unit by unit.
 
 Checks
 ------
@@ -42,7 +50,10 @@ A build passes when all of these hold:
 - every net is routed and the router reports no DRC violation, and a DRC of the final layout finds
   none either
 - the worst setup and hold slack are at least 0 at both corners, after the final extraction
-- the routed netlist is proved equal to the RTL of the build
+- the routed netlist is proved equal to the RTL of the build. For a build with kept units this is
+  done in two steps: each kept unit of the synthesized netlist against its own RTL, with the kept
+  units below it and the macros as boxes, then the routed netlist against the synthesized one,
+  register by register
 - for ``top_z16``, the synthesized netlist passes the smoke test of ``tb_top`` and, started from
   unknown state, leaves reset with every valid, ready, irq, pready and pslverr output known
   (``make gate-sim``)
@@ -52,63 +63,80 @@ the unrouted net count, then runs the DRC. ``syn/check_layout.py`` reads these r
 router's own DRC report and fails the build on a violation, a missing report or a line it cannot
 parse. Each build leaves its figures in ``build/pnr/NAME/summary.txt``.
 
-Clock tree and port timing
---------------------------
+The unit proofs compare in the replace mode of the equivalence checker. Where the reference of a
+unit holds an x (a read past the end of an array or an open constant, as its findings list), the
+netlist may take any value there. This applies to seven units of ``top_z16`` (listed below), for
+example to ``bs_slot_buffer``, whose plane RAMs of 144 words are read by an 8-bit address.
+
+Clock, hold and port timing
+---------------------------
 
 Port delays are given against ``clk_ports``, a virtual copy of ``clk``. The neighbours' flops and
 the reset synchronizer hang on the same clock tree as the block's registers, so the layout gives
-``clk_ports`` the tree's arrival at the registers at every step: the soonest arrival for hold and
-the latest early one for setup. Timed against the clock's source instead, every input path needs
-the whole tree depth (240 to 640 ps at the slow corner in our builds) as hold padding, and on the
-slot buffer the port paths ran past the repair's cap on buffers.
+``clk_ports`` the tree's arrival at the registers at every step. Timed against the clock's source
+instead, every input path needs the whole tree depth as hold padding.
+
+Setup keeps a clock uncertainty of 50 ps, and hold has its own of 20 ps. A hold check compares a
+launch and a capture on the same clock edge, so period jitter does not apply to it, and after the
+clock tree is built the skew is in the propagated clock. With 50 ps at hold, every register that
+keeps its value through a multiplexer on its own output failed hold by a few picoseconds, whatever
+the tree. At Z = 16 the plane RAMs of the slot buffer are built of such registers, and 58,159 ends
+failed hold after the tree in the last layout before this change.
+
+Each corner is timed in a mode of its own (``syn/corner_modes.tcl``). In one mode for both corners
+``clk_ports`` had one latency, the soonest arrival of the BC tree and the latest of the WC tree, so
+input paths were checked for hold at WC against a launch about 200 ps before the WC tree reaches the
+registers, and output paths at BC against a capture as much too late. Hold repair padded about 640
+port paths by up to 210 ps. With a mode for each corner, ``clk_ports`` follows that corner's tree.
+The flow reads the libraries and the SDC once for each mode, and the reports that loop over the
+corners name each scene.
 
 The tree is built with a skew limit of 60 ps, which the router otherwise sets at a tenth of the
 period. ``syn/cts_repair.tcl`` runs after the tree, reports its latency and skew at each corner,
-then repairs hold with a cap of 60 percent of the cells, then setup. For the whole block this is
-the only repair after the tree, because the flow's own pass stops at a cap of 20 percent. The
-slot buffer alone brings about 18,500 pins out, all six client ports at full width, and needs the
-same cap.
+then repairs hold, then setup. For the whole block this is the only repair after the tree, because
+the flow's own pass stops at a cap of 20 percent of new buffers. The hook keeps a cap of 60 percent,
+which the slot buffer needed for its 18,500 port pins before the modes were split.
 
-Note that a latency report over both corners takes its earliest arrival from BC and its latest
-from WC. The 240 to 501 ps and 261 ps of skew once given for ``top_z16`` were read that way. The
-tree of the third attempt, on the same placement as the runs below, reaches the registers as
-follows (rising edge, ``make pnr``, build ``top_z16``):
+Register-file macros
+--------------------
+
+The pins of ``fakeregfile_128x64`` are 24 nm squares on M4 along one edge, 24 nm from the ends of the
+macro's own wide M4 supply stripes, where the wide-metal rule asks for 72 nm. Of its 210 signal
+pins, 131 lie that close to a stripe. (In ``fakeregfile_64x64`` and ``fakeregfile_32x46`` the stripes
+start 72 nm from the pins.) Where an M5 track runs over the pin column, the router reaches many pins
+with a via from that track. The via's M4 enclosure reaches toward the stripe ends, and the one M5
+track cannot carry every pin, so nets also short on M5.
+
+We laid out ``ram_app_z16`` twice (``make pnr``, build ``ram_app_z16``, with a 5 um macro halo):
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 40 40
+   :widths: 30 70
 
-   * - Corner
-     - Latency, ps
-     - Skew, ps
-   * - WC
-     - 418.7 to 476.3
-     - 57.6
-   * - BC
-     - 255.5 to 291.7
-     - 36.2
+   * - Attempt
+     - Result of detailed routing
+   * - placement and grid of the flow, pin edges facing channels of 10 and 15 um
+     - 915 violations after four rounds, all at the pin edges: on M4 395 metal spacing, 144
+       shorts, 139 end-of-line keep-out, 99 end-of-line spacing and 52 corner spacing, and on
+       M5 and V4/V5 86 more. 594 involve a supply net. The macro whose pin column lay off the M5
+       tracks had 20 of them, the other three 263 to 362.
+   * - no M5 in a strip of 0.15 um on either side of each pin edge (``syn/macro_pin_access.tcl``)
+     - 0 violations, every pin reached by a straight M4 wire from the channel
 
-Hold repair on the whole block stays large, for two reasons that no setting of the tree changes:
-
-- The clock uncertainty of 50 ps counts at hold as well. A register that keeps its value through a
-  multiplexer on its own output is launched and captured by one clock pin, so the loop fails hold
-  by a few picoseconds whatever the skew. At Z = 16 the plane RAMs of the slot buffer are built of
-  such registers. After the tree 58,159 ends fail hold, and most of them are these loops.
-- ``clk_ports`` has one latency for both corners, 255.5 ps early (the BC tree) and 452.2 ps late
-  (the WC tree). Input paths are then checked for hold at WC against a launch about 200 ps too
-  early, which gives the worst hold slack after the tree (-210.6 ps, ``sense_flush_ack``), and
-  output paths at BC against a capture about as much too late. A timing mode for each corner
-  would give each its own latency, but the flow scripts time one mode, so these paths are padded.
+With the strip the build passes every check of timing and routing. A third run, with the strip and
+the timing mode for each corner, passes every check (figures below), and its routed netlist is
+proved equal to the RTL. The strip applies to every register-file macro of every build, and the
+macros stay in ``top_z16``.
 
 Results
 -------
 
-The figures come from ``make pnr`` runs of the builds named, and each attempt below is a layout of
-the build with the settings of its time. Slacks are worst slacks after the final extraction, in ps.
+The figures come from ``make pnr`` runs of the builds named. Slacks are worst slacks after the final
+extraction, in ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 12 12 12 12 10 18
+   :widths: 30 10 10 10 10 12 18
 
    * - Build and attempt
      - Setup WC
@@ -116,94 +144,157 @@ the build with the settings of its time. Slacks are worst slacks after the final
      - Setup BC
      - Hold BC
      - DRC, unrouted
-     - Proof of the routed netlist
-   * - ``slot_buffer_z256``, ports on ``clk``, default hold buffer cap
-     - -92.3
-     - -349.8
-     - +835.3
-     - -233.6
+     - Proof
+   * - ``top_z16``, first attempt
+     - +114.0
+     - +39.2
+     - +518.9
+     - -4.3
      - 0, 0
-     - proved
-   * - ``slot_buffer_z256``, ports on ``clk_ports``, ``syn/cts_repair.tcl``
-     - +407.1
-     - +37.2
-     - +818.3
-     - +1.9
+     - not run on this layout
+   * - ``top_z16``, second attempt: the first, repaired on its extracted routes
+     - +114.0
+     - +42.8
+     - +518.9
+     - +7.7
      - 0, 0
-     - proved
+     - proved, in three steps (below)
+   * - ``ram_app_z16``, with the pin strip
+     - +1,221.0
+     - +44.9
+     - +1,334.0
+     - +16.0
+     - 0, 0
+     - routed netlist proved equal to the RTL
 
-The slot buffer has 37,469 cells and the 18 ``fakeram7_256x256`` macros after synthesis. In the
-first layout, hold repair stopped at the default cap after 13,290 buffers with the port paths still
-failing, and the buffers it had placed on shared input nets cost the setup slack at WC. The second
-attempt, with the ports on ``clk_ports`` and ``syn/cts_repair.tcl``, passes every check. Its tree
-reaches the registers at 451 to 556 ps at WC (105 ps of skew), and the routed netlist holds 115,942
-standard cells, 77,608 of them buffers, most placed by hold repair on the port paths.
+``top_z16`` synthesizes to 251,301 cells with 33 macros, with a worst setup slack of +165.5 ps in
+synthesis' own estimate. The first attempt is the whole flow of ``make pnr`` for the build as it
+stood before units were kept, on the netlist synthesized without them (the same cell count and
+slack as with them). Its tree reaches
+the registers at 358.1 to 410.8 ps at WC (52.7 ps of skew) and 208.1 to 258.8 ps at BC (50.6 ps).
+Hold repair then found 374 failing ends (worst -22.7 ps) and added 1,185 buffers, against 58,159
+ends and 70,550 buffers in the last layout before the two changes above. Setup repair after the
+tree mended 200 ends (worst -195.7 ps, on the tag stage of the defect-map cache). After global
+route, 22 ends failed hold and 2,018 buffers were added. Detailed routing ended with no violation.
+After the final extraction one end missed hold at BC, the write address of a sign-RAM macro (library
+hold time 50 ps), by 4.3 ps.
 
-``top_z16`` synthesizes to 248,507 cells and 33 macros (64,292 flops), with a worst setup slack of
-+136 ps in synthesis' own estimate, and its netlist passes ``make gate-sim`` (the smoke test and
-the reset check). ``make pnr`` has no proof of the synthesized netlist. The same job as the routed
-proof, run on it with two threads, used up its budget of 1,500 s without an answer.
+The second attempt went on from the routed design of the first, with the repair on the extracted
+routes that ``make pnr`` now runs before the fillers (5 ends, 250 hold buffers, routed again with no
+violation), and passes every check of timing and routing. The routed netlist holds 265,343
+standard cells, 3,453 of them hold buffers, and the 33 macros, in 48,041 um\ :sup:`2` (42 % of
+the core). The first attempt took 79 minutes on two cores of a loaded machine, the second 15.
 
-Its layout has not been finished. The first attempt, with the ports on ``clk`` and on the block as
-it was before the learner followed Z, was stopped after the clock tree step with hold repair at its
-cap after 55,556 buffers and the worst setup slack down from +289 ps to -24 ps. A run with
-``clk_ports`` was stopped at the same step when the virtual clock was found still at zero latency
-after the tree, before the alignment was moved into a hook. The run with the hook was still in
-global placement after 20 minutes on a shared machine and was stopped.
+Proofs of ``top_z16``
+---------------------
 
-The third attempt placed the block without the placer's timing and routability passes, built the
-tree with the 60 ps skew limit and repaired once after it. It was run as the flow of ``make pnr``
-for ``top_z16`` in two parts, through placement and then on to the end, after a first start of the
-tree step had been killed when the shared machine ran out of memory. It reached detailed routing:
+The whole top against its RTL gave no answer in 1,500 s, so the netlist synthesized with the
+build's settings, its units kept, was proved unit by unit against the RTL by the unit proofs that
+the proof step of ``make pnr`` runs for ``top_z16``. Every unit is proved, each with the kept units
+below it and the macros as boxes:
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 60
+   :widths: 30 15 15 40
 
-   * - Step
-     - Result
-   * - clock tree and repair
-     - 58,159 ends failed hold after the tree (worst -210.6 ps) and 213 setup (worst -320.8 ps).
-       Hold repair added 70,550 buffers, and setup repair 3,423 more and 468 for hold while it
-       removed 1,622, which left +68.2 ps of setup and +0.5 ps of hold slack
-   * - global route
-     - worst setup slack +62.7 ps (WC), worst hold slack +0.7 ps (BC), no failing end, 1,804 more
-       hold buffers, 344,473 cells in 54,341 um\ :sup:`2` (48 % of the core), a minimum period of
-       1,877 ps on ``clk``
-   * - detailed route
-     - 3,838 violations after five rounds (1,612 metal spacing, 808 and 644 end-of-line rules,
-       330 shorts, 275 corner spacing, 169 cut rules), when the router found the count no longer
-       falling
-   * - final report
-     - stopped, because the extraction refuses a layout with shorts, so there is no slack after
-       extraction, no DRC of the final layout and no proof of the routed netlist
+   * - Unit
+     - Cells
+     - Time, s
+     - x of the source
+   * - ``bs_ldpc_top`` (top-level wiring)
+     - 35
+     - 4
+     - none
+   * - ``bs_slot_buffer``
+     - 153,955
+     - 364
+     - any value
+   * - ``bs_stuck_learner``
+     - 28,451
+     - 41
+     - any value
+   * - ``bs_defect_cache``
+     - 24,298
+     - 50
+     - any value
+   * - ``bs_apb_regs``
+     - 14,196
+     - 9
+     - any value
+   * - ``bs_dec_record``
+     - 13,423
+     - 12
+     - none
+   * - ``bs_dec_front`` (with its rotator)
+     - 5,207
+     - 8
+     - none
+   * - ``bs_output_formatter``
+     - 3,333
+     - 5
+     - any value
+   * - ``bs_dec_back`` (with its rotator)
+     - 2,481
+     - 5
+     - none
+   * - ``bs_sense_rx``
+     - 2,264
+     - 6
+     - none
+   * - ``bs_job_scheduler``
+     - 2,108
+     - 5
+     - any value
+   * - ``bs_dec_check_node``
+     - 2,074
+     - 4
+     - none
+   * - ``bs_dec_issue``
+     - 1,895
+     - 4
+     - any value
+   * - ``bs_dec_qfifo``
+     - 1,056
+     - 4
+     - none
+   * - ``bs_dec_fetch``
+     - 829
+     - 5
+     - none
+   * - ``bs_ldpc_decoder`` (wiring and RAM wrappers)
+     - 421
+     - 3
+     - none
+   * - ``bs_dec_term``
+     - 121
+     - 3
+     - none
 
-Most of the violations lie on M4 along the channels of about 2.4 um between the register-file
-macros, which the 2 um halo allows, and 2,320 of them involve a supply net.
+The layout was made from the netlist synthesized without kept units, which has the same cell count
+and slack but differs in a few hundred registers. Three proofs tie its routed netlist to the RTL:
 
-The fourth attempt, the whole flow of ``make pnr`` for ``top_z16`` with a 5 um macro halo, placed
-the macros about 5.8 um apart and ended the same way:
+- each unit of the netlist with its units kept against its RTL, as in the table
+- that netlist, flattened by Yosys, against the netlist that was laid out, in the replace mode with
+  registers free and the 33 macros compared at their pins (about 8 minutes on two threads). A
+  register-by-register comparison of the two was inconclusive, since not every register has a
+  partner
+- the routed netlist of the second attempt against the netlist that was laid out, register by
+  register, with the 33 macros compared at their pins (about 3 minutes on one thread)
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
+The second was run by hand, and the third with the job that ``make pnr`` writes for a build with
+kept units, on the files of this layout. A build of
+``top_z16`` by ``make pnr`` as it stands lays out the netlist with its units kept, so its two steps
+close the chain without the second proof. A proof of the routed netlist against the RTL of the
+whole top, with the stages of synthesis as hints, was still running without an answer after
+1,500 s.
 
-   * - Step
-     - Result
-   * - clock tree and repair
-     - tree at 389.8 to 431.3 ps at WC (41.5 ps of skew) and 216.4 to 259.6 ps at BC; 58,293 ends
-       failed hold (worst -201.3 ps), and repair added 70,409 hold buffers
-   * - global route
-     - worst setup slack +37.6 ps (WC), worst hold slack +1.4 ps (BC), no failing end, 352,602
-       cells in 54,551 um\ :sup:`2` (48 % of the core)
-   * - detailed route
-     - 2,429 violations after four rounds (1,050 metal spacing, 499 and 379 end-of-line rules,
-       246 corner spacing, 140 cut spacing, 115 shorts), 1,545 of them with a supply net
-   * - final report
-     - stopped at the extraction, on 122 faults
+The slot buffer was last laid out before the hold uncertainty, the mode for each corner and the
+strip along the register-file pins were added. It then passed every check, with setup slack +407.1
+(WC) and +818.3 (BC), hold slack +37.2 (WC) and +1.9 (BC), and 77,608 buffers among its 115,942
+standard cells, most placed by hold repair on the port paths. It was not run again.
 
-The violations are still on M4 at the macro edges. The pins of the register-file macros are 24 nm
-squares on M4 at the edge, between the ends of the macros' own M4 supply stripes, and most
-violations pair a wire to such a pin with the end of a stripe. A wider halo does not change that,
-so the next step is the pin access of these macros or fewer of them (for example flops for the
-smaller arrays), not the channel width.
+Earlier layouts of ``top_z16``, on the RTL before the column-weight rule of the matrix check, the
+scheduler's lookup fix and the review's module splits, did not close. The last two met timing after
+global route with about 70,000 hold buffers, then left 3,838 and 2,429 violations after detailed
+routing (with macro halos of 2 and 5 um), most on M4 at the register-file pins, and the extraction
+refused both layouts.
