@@ -22,7 +22,7 @@ Verification weaknesses
 - The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
 - ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
-- Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the Z = 16 netlist that was laid out and on the netlist with its units kept, both of the RTL of this layout. It was not run on the netlist of the committed ``make pnr``.
+- Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the Z = 16 netlist that was laid out and on the netlist with its units kept, both of the RTL of this layout.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
 - CI time is measured only on this 8-core machine (30 minutes for ``.ci/run`` with other work beside it). On 2 cores it is estimated at about 102 minutes from the CPU totals, not measured. There the top-level Verilator build may exceed ``BUILD_TIMEOUT`` (1,800 s), and the scheduler's ownership proof, whose pdr takes 8 to 20 minutes here, runs on a single job beside the tests.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
