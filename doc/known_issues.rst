@@ -44,5 +44,5 @@ Design weaknesses
 - Synthesis leaves the whole block no margin in its own estimate of layout, so the full-size block will miss 480 MHz after layout until the paths above are fixed.
 - The layout of the whole block at Z = 16 that closes (``make pnr``, build ``top_z16``, second attempt) was not made by the committed flow end to end. Its netlist was synthesized without kept units, and it is tied to the unit proofs by a proof of that netlist against the one with its units kept. Its second attempt went on from the routed design of the first with the repair on extracted routes, which the flow now runs before the fillers. It was laid out on the RTL before the registered APB request, the learner's rebuild of a corrupted entry and the learner's list size as a parameter, so it must be run again on the final RTL.
 - The slot buffer alone at Z = 256 needed about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap. That layout was made before the hold uncertainty of 20 ps and the timing mode for each corner, and it was not run again since. A run started for this was stopped in placement for lack of time.
-- The unit proofs of ``top_z16`` let an x of the source take any value in the netlist (``golden_x: dont_care``) in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
+- The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

@@ -63,9 +63,9 @@ the unrouted net count, then runs the DRC. ``syn/check_layout.py`` reads these r
 router's own DRC report and fails the build on a violation, a missing report or a line it cannot
 parse. Each build leaves its figures in ``build/pnr/NAME/summary.txt``.
 
-The unit proofs compare in the replace mode of the equivalence checker. Where the reference of a
-unit holds an x (a read past the end of an array or an open constant, as its findings list), the
-netlist may take any value there. This applies to seven units of ``top_z16`` (listed below), for
+The unit proofs are one-way: every start state of the netlist must act as one of the source.
+Where the source of a unit holds an x (a read past the end of an array or an open constant, as the
+reference's findings list), the netlist may take any value there. This applies to seven units of ``top_z16`` (listed below), for
 example to ``bs_slot_buffer``, whose plane RAMs of 144 words are read by an 8-bit address.
 
 Clock, hold and port timing
@@ -274,8 +274,8 @@ The layout was made from the netlist synthesized without kept units, which has t
 and slack but differs in a few hundred registers. Three proofs tie its routed netlist to the RTL:
 
 - each unit of the netlist with its units kept against its RTL, as in the table
-- that netlist, flattened by Yosys, against the netlist that was laid out, in the replace mode with
-  registers free and the 33 macros compared at their pins (about 8 minutes on two threads). A
+- that netlist, flattened by Yosys, against the netlist that was laid out, one-way with registers
+  free and the 33 macros compared at their pins (about 8 minutes on two threads). A
   register-by-register comparison of the two was inconclusive, since not every register has a
   partner
 - the routed netlist of the second attempt against the netlist that was laid out, register by
