@@ -42,7 +42,7 @@ Design weaknesses
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
 - Synthesis leaves the whole block no margin in its own estimate of layout, so the full-size block will miss 480 MHz after layout until the paths above are fixed.
-- The layout of the whole block at Z = 16 that closes (``make pnr``, build ``top_z16``, second attempt) was not made by the committed flow end to end. Its netlist was synthesized without kept units, and it is tied to the unit proofs by a proof of that netlist against the one with its units kept. Its second attempt went on from the routed design of the first with the repair on extracted routes, which the flow now runs before the fillers. It was laid out on the RTL before the registered APB request, the learner's rebuild of a corrupted entry and the learner's list size as a parameter, so it must be run again on the final RTL.
+- The layout of the whole block at Z = 16 that closes (``make pnr``, build ``top_z16``, second attempt) was not made by the committed flow end to end. Its netlist was synthesized without kept units, and it is tied to the unit proofs by a proof of that netlist against the one with its units kept. Its second attempt went on from the routed design of the first with the repair on extracted routes, which the flow now runs before the fillers. It was laid out on the RTL before the registered APB request, the learner's rebuild of a corrupted entry and the learner's list size as a parameter, so it must be run again on the final RTL. The netlist with its units kept was read and linked by the flow's floorplan step, which removed 929 unused cells (471 of the netlist that was laid out), and was not laid out further, so the register-by-register proof of a routed netlist against it has not been run.
 - The slot buffer alone at Z = 256 needed about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap. That layout was made before the hold uncertainty of 20 ps and the timing mode for each corner, and it was not run again since. A run started for this was stopped in placement for lack of time.
 - The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.
