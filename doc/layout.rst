@@ -285,8 +285,7 @@ The second was run by hand, and the third with the job that ``make pnr`` writes 
 kept units, on the files of this layout. A build of
 ``top_z16`` by ``make pnr`` as it stands lays out the netlist with its units kept, so its two steps
 close the chain without the second proof. A proof of the routed netlist against the RTL of the
-whole top, with the stages of synthesis as hints, was still running without an answer after
-1,500 s.
+whole top, with the stages of synthesis as hints, gave no answer in 2,400 s on one thread.
 
 The slot buffer was last laid out before the hold uncertainty, the mode for each corner and the
 strip along the register-file pins were added. It then passed every check, with setup slack +407.1
