@@ -6,7 +6,6 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- Layout of the whole block at Z = 16 (``make pnr``, build ``top_z16``) does not close after four attempts. With a 60 ps limit on clock skew and a 5 um halo around the macros, it meets timing after global route (setup +37.6 ps at the slow corner, hold +1.4 ps at the fast corner, 352,602 cells, about 70,000 of them hold buffers, 54,551 um2). Detailed routing leaves 2,429 violations (115 shorts), most on M4 at the pins of the register-file macros, between the ends of the macros' own supply stripes, and the final extraction refuses the layout. There is no slack after extraction, no final DRC count and no proof of the routed netlist. These figures are for the RTL before the column-weight rule of the matrix check, the scheduler's lookup fix and the review's module splits, and the layout was not run again on the final RTL.
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 - The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part: the expander is idle again at most 231 cycles after a start, a refused line read not counted (``mask_expander``, k-induction at depth 6 on the expander alone, Z = 16). The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions ahead of it, was not put to a formal proof, because a run from reset cannot reach 3 x 231 cycles and no inductive harness of the tag stage's serving order was written. It rests on the cache checker's ``mask_result_bound`` in simulation. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, because with lookups free such a slot can pass a waiting owner again and again. Whether the scheduler's job flow can do so within an expansion was not studied.
 
@@ -23,7 +22,7 @@ Verification weaknesses
 - The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
 - ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
-- Gate-level runs (``make gate-sim``) bind no checker, and the order monitor sees the inner links idle. ``make gate-sim`` passed on a Z = 16 netlist synthesized from the RTL before the column-weight rule, the scheduler's lookup fix and the review's module splits, and was not run again on the final RTL. The synthesized netlist of ``top_z16`` has no equivalence proof, because a 1,500 s run of the proof gave no answer.
+- Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the Z = 16 netlist that was laid out and on the netlist with its units kept, both of the RTL of this layout.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
 - The whole CI time is measured only on this 8-core machine. A ``.ci/run`` limited to 2 cores gave the Z = 256 top-level Verilator build 875 s (51 s of Verilation, 823 s of compile) with the formal side on one of the two cores, which leaves less than half of the 1,800 s ``BUILD_TIMEOUT`` in hand. On fewer than four cores the formal side now starts after ``make test``, so the builds have both cores. If the proof took a third of the two cores throughout the compile, the build would come to about 620 s on them, which is an estimate and has not been measured. The compile levels changed as well (test plan, section Running the tests in CI): the Z = 256 build compiles about 38 s of CPU longer, to keep its every-cycle testbench processes at ``-O1``, and the ``tb_decoder`` build is unchanged. Still inlined at every call are the testbench helpers that wait on the clock, and the decoder testbench's test bodies share a C++ file with the top's evaluation, which keeps that file, nearly all of the ``tb_decoder`` compile, at ``-O1``.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
@@ -43,6 +42,7 @@ Design weaknesses
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
 - Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +57 ps (total 0 ps, 321,096 cells), worst on the held line's way candidates in the defect cache's tag stage, but its own estimate of the layout leaves only 5 ps, on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``). We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped, so the layout of the full-size block may miss 480 MHz on this path. The worst paths move with any change of the text: other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps before this fix. Neither was changed, because in this build both have more than 200 ps.
-- Hold repair of the whole block at Z = 16 needs about 70,000 buffers. The 50 ps clock uncertainty counts at hold, so registers that keep their value through a multiplexer on their own output fail by a few picoseconds (54,651 such paths, 41,562 of them in the slot buffer, whose RAMs are flops at Z = 16). The ports' virtual clock takes one latency for both corners, so about 640 port paths fail hold by up to 210 ps before repair. No timing mode per corner is used.
-- The port delays are given against the virtual clock ``clk_ports``, which the layout aligns with the clock tree. The slot buffer alone then needs about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap.
+- The layout of the whole block at Z = 16 that closes (``make pnr``, build ``top_z16``, second attempt) was not made by the committed flow end to end. Its netlist was synthesized without kept units, and it is tied to the unit proofs by a proof of that netlist against the one with its units kept. Its second attempt went on from the routed design of the first with the repair on extracted routes, which the flow now runs before the fillers. It was laid out on the RTL before the registered APB request, the learner's rebuild of a corrupted entry and the learner's list size as a parameter, so it must be run again on the final RTL. The netlist with its units kept was read and linked by the flow's floorplan step, which removed 929 unused cells (471 of the netlist that was laid out), and was not laid out further, so the register-by-register proof of a routed netlist against it has not been run.
+- The slot buffer alone at Z = 256 needed about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap. That layout was made before the hold uncertainty of 20 ps and the timing mode for each corner, and it was not run again since. A run started for this was stopped in placement for lack of time.
+- The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.
