@@ -592,6 +592,9 @@ package bs_ref_model_pkg;
             job.slot = jobs[i].slot;
             jobs[i].slot = slot;
             slot_job[slot] = null;
+            // The decoded-word check was recorded on the job of each slot, so it follows the slots.
+            {job.rtl_unsatisfied, jobs[i].rtl_unsatisfied} = {jobs[i].rtl_unsatisfied,
+                                                                job.rtl_unsatisfied};
             job = null;
             break;
           end
