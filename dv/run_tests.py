@@ -19,6 +19,9 @@ from pathlib import Path
 # build stays at a few MB on two cores as on eight, and its compile can take every free job.
 OUTPUT_GROUPS = 16
 
+# Below this many jobs the runs wait while a Verilator build compiles.
+HOLD_JOBS = 4
+
 PASSED_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAILED_LINE = re.compile(r"^\s*TEST FAILED", re.MULTILINE)
 
@@ -372,10 +375,11 @@ class Runner:
         each simulator group, which fills its build cache, then the other runs, those of the largest
         testbenches first.
 
-        The Verilator builds run one at a time, the largest first, and no run starts while a
-        compile is going, so that each build has every job that its compile can use. A build's
-        time limit then holds on few cores too, where two top-level builds side by side, each
-        sharing its jobs with the runs, would take nearly twice as long each.
+        The Verilator builds run one at a time, the largest first. On fewer than four jobs no run
+        starts while a compile is going, so that each build has every job that its compile can
+        use, because two top-level builds side by side, each sharing its jobs with the runs, would
+        take nearly twice as long each. On more jobs the runs go on beside a compile, because a
+        build whose largest unit compiles alone would otherwise leave the other jobs idle.
         """
         groups = {}
         for test in tests:
@@ -401,7 +405,7 @@ class Runner:
             with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
                 while queue or running:
                     while queue:
-                        if self.compiles and queue[0][0][0] != 0:
+                        if self.compiles and self.args.jobs < HOLD_JOBS and queue[0][0][0] != 0:
                             break
                         token = self.tokens.take()
                         if token is None:
