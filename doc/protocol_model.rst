@@ -133,11 +133,11 @@ Results
    * - messages
      - 2,382,178
      - 16,983,722
-     - 116 s
+     - 170 s
    * - pipeline
      - 302,946
      - 6,036,248
-     - 165 s
+     - 187 s
 
 Both report no error. The times were taken with ``JOBS=2`` (two verifier threads) on a shared machine, after the rebuild was added. Before it the models reached 1,189,886 and 182,044 states.
 
