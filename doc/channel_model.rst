@@ -692,4 +692,4 @@ The sweep and the runs above were measured with check-node magnitudes of 15. Wit
    * - 3.45
      - 37
 
-The failures now fall with the wear, and the lowest point with at least 20 failures is still w = 3.45, so the operating point stands. ``make mask-fer`` gives 363 unmasked and 60 mask-assisted failures of 1,000, 0.17 times, against the allowed 0.5. The mask rescues 303 frames and loses none, and every success of both runs had a zero syndrome.
+The failures now fall with the wear, and the lowest point with at least 20 failures is still w = 3.45, so the operating point stands. ``make mask-fer`` gives 363 unmasked and 60 mask-assisted failures of 1,000, 0.17 times, against the allowed 0.5. The mask rescues 303 frames and loses none, and every success of both runs had a zero syndrome. A later run on the same frames gave the same figures and took 14.5 minutes with ``JOBS=2`` on a shared machine.
