@@ -77,7 +77,7 @@ Verilator inlines a module task or function at every call, and the top-level tes
 | `make gate-sim` | the synthesized netlist of the whole block at Z = 16 in the simulator: the smoke test and a reset from unknown state (not in CI) |
 | `make fer` | the FER target run (not in CI, about 10 minutes) |
 | `make model` | model checks of the defect-map cache protocol with rumur (not in CI), see [doc/protocol_model.rst](doc/protocol_model.rst) |
-| `make mask-fer` | the mask-assisted FER target through the whole block (not in CI, about 10 minutes on three cores) |
+| `make mask-fer` | the mask-assisted FER target through the whole block (not in CI, about 10 minutes on three cores and 15 minutes on two) |
 | `make mask-fer-sweep` | the unmasked sweep over wear that sets the operating point of `make mask-fer` (not in CI) |
 
 ## Measured results
@@ -92,7 +92,7 @@ Each figure names the make target that measured it. The targets are the customer
 | frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 60 against 363 at w = 3.45, 0.17 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
 | worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +57 ps, total 0 ps, worst on the held line's way candidates in the defect cache's tag stage, 321,096 cells, 149 macros; synthesis's own estimate of the layout leaves 5 ps, on the table address into the tag compares (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
-| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, 193,200 cells, 113 macros | `make synth` |
+| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, total 0 ps, 193,201 cells, 113 macros; synthesis's own estimate of the layout leaves 50 ps | `make synth SYNTH_TOP=bs_ldpc_decoder` |
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +407 / +37 ps, BC +818 / +2 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL, before the hold uncertainty and the timing mode for each corner; not run again since, see the known issues | `make pnr` (build `slot_buffer_z256`) |
 | whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +114.0 / +42.8 ps, BC +518.9 / +7.7 ps, 0 DRC, 0 unrouted, 265,343 cells (3,453 hold buffers) and 33 macros in 48,041 um2; the netlist with its units kept proved against the RTL unit by unit, the netlist that was laid out against it, and the routed netlist against the netlist that was laid out (second attempt, on the RTL before the registered APB request and the rebuild of a corrupted entry, see the layout note and the known issues) | `make pnr` (build `top_z16`) |
 | one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout | at least 0 ps, clean, proved | WC +1,221.0 / +44.9 ps, BC +1,334.0 / +16.0 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
