@@ -311,7 +311,7 @@ Coverage is collected from the Verilator half of ``make test``, so the suite run
 - every line and arm in the exclusion file ``dv/coverage_exclusions.txt`` must still exist, and each has its reason there,
 - every cover point in the table below must be hit at least once.
 
-It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also fails when a test of the list left no data file, when a file of the shipped build that holds a module has no point in the data, and on a line of the data that it cannot parse, because each of these would otherwise shrink the count without a trace. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them. The top's own file (``bs_ldpc_top.sv``) holds only continuous assignments and instances, on which Verilator places no point, so it is listed in the exclusion file and not expected in the data.
+It prints the figures of every RTL file and of every cover point, and fails when a check fails or when there is no data at all. It also fails when a test of the list left no data file, when a file of the shipped build that holds a module has no point in the data, and on a line of the data that it cannot parse, because each of these would otherwise shrink the count without a trace. A test that the list marks as a known failure in Verilator (``xfail`` or ``xfail=verilator``) is the exception. A failing Verilator run stops before it writes its data, and such a test stays in the list as a known issue, so it is named in the output as a known failure without data and does not fail the check. The simulator runs count no coverage. Testbenches, models and the bound checkers are not counted, and the SRAM macro models are excluded because layout replaces them. The top's own file (``bs_ldpc_top.sv``) holds only continuous assignments and instances, on which Verilator places no point, so it is listed in the exclusion file and not expected in the data.
 
 The instrumentation adds about 15% to the CPU time of a Verilator build (``tb_decoder``, 114.6 s without and 132.1 s with it, at three build jobs), and no run-time cost we could measure (``dec_throughput``, 10.9 s to 11.9 s of CPU time either way). ``make coverage`` itself takes about a second.
 

@@ -6,6 +6,8 @@ import sys
 from collections import defaultdict
 from pathlib import Path
 
+from run_tests import parse_list
+
 FIELD = re.compile("\x01([a-zA-Z]+)\x02([^\x01]*)")
 COUNTED = "rtl/"
 EXCLUDED_TREES = ("rtl/checkers/",)
@@ -153,15 +155,22 @@ def main():
               file=sys.stderr)
         return 1
 
-    names = set()
-    for raw in Path(args.tests).read_text().splitlines():
-        words = raw.split("#", 1)[0].split()
-        if words:
-            names.add(words[0])
-    missing = sorted(names - {path.stem for path in data})
-    print(f"coverage data of {len(data)} runs, {len(missing)} tests of the list without data")
-    for name in missing:
-        errors.append(f"no data from test {name}")
+    # A failing test stays in the list as a known issue. A Verilator run that fails stops before
+    # it writes its data, so a test marked as a known failure there is named but does not fail.
+    tests, list_errors = parse_list(args.tests)
+    errors.extend(list_errors)
+    if not tests:
+        errors.append(f"{args.tests} holds no test")
+    runs = {path.stem for path in data}
+    missing = [test for test in tests if test.name not in runs]
+    known = [test.name for test in missing if "verilator" in test.xfail]
+    print(f"coverage data of {len(data)} runs, {len(missing)} tests of the list without data, "
+          f"{len(known)} of them known failures in Verilator")
+    for name in known:
+        print(f"coverage: known failure without data: {name}")
+    for test in missing:
+        if test.name not in known:
+            errors.append(f"no data from test {test.name}")
 
     out = Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
@@ -217,6 +226,8 @@ def main():
         report.append(f"{file:<34} {line_hit:>5}/{line_total:<5} {percent(line_hit, line_total):5.1f}% "
                       f"{branch_hit:>5}/{branch_total:<5} {percent(branch_hit, branch_total):5.1f}%")
     report.extend(["", "not covered:", *(f"  {point}" for point in uncovered)])
+    if known:
+        report.extend(["", "known failures in Verilator, without data:", *(f"  {name}" for name in known)])
     line_figure = percent(total[0], total[1])
     branch_figure = percent(total[2], total[3])
     report.append(f"{'RTL':<34} {total[0]:>5}/{total[1]:<5} {line_figure:5.1f}% "
