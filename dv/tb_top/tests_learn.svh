@@ -920,19 +920,27 @@ task automatic test_learn_wait_run();
     learn_page(key[i], 30 + i, 6, 0, position[i]);
   end
   foreach (key[i]) learn_submit(key[i], STEP_HARD, STEP_SOFT2, 1'b1, index[i]);
+
+  // The flash reads of the two jobs end in either order, so DRAM reads stay held until both
+  // packets have ended.
   start = cycle;
-  while (model.jobs[index[1]].state != JOB_DONE && cycle - start < 200_000) @(posedge clk);
+  foreach (index[i])
+    while (model.jobs[index[i]].state != JOB_DONE && cycle - start < 200_000) @(posedge clk);
+  foreach (index[i])
+    if (model.jobs[index[i]].state != JOB_DONE)
+      tb_error({model.jobs[index[i]].describe(), ": no packet while DRAM reads were held"});
   wait_cycles(100);
   dram.hold_reads = 1'b0;
   learn_wait_idle();
   foreach (key[i]) begin
     learn_expect_job(index[i], STATUS_OK, 1'b1, "learning job");
     entry = learn_image(key[i]);
-    foreach (position[i][n])
+    for (int n = 0; n < position[i].size(); n++)
     learn_expect_slot(entry, position[i][n], !learn_data_bit(key[i], position[i][n]), 1, 0,
                       "first evidence");
     learn_expect_dram(key[i]);
   end
+  $display("learn wait: %0d cycles with a slot waiting while another learned", learn_wait_cycles);
   if (learn_wait_cycles == 0) tb_error("no learning job waited while the learner ran");
   flow_finish();
 endtask
