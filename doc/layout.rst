@@ -131,35 +131,37 @@ macros stay in ``top_z16``.
 Results
 -------
 
-The figures come from ``make pnr`` runs of the builds named. Slacks are worst slacks after the final
-extraction, in ps.
+The figures come from one run of ``make pnr`` on the release RTL, each build from synthesis through
+its proofs by the committed flow. ``top_z16`` ran on three cores. The two unit builds ran beside it
+on one core each, by the same per-build step that ``make pnr`` runs. Slacks are worst slacks after
+the final extraction, in ps.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 10 10 10 10 12 18
+   :widths: 22 10 10 10 10 12 26
 
-   * - Build and attempt
+   * - Build
      - Setup WC
      - Hold WC
      - Setup BC
      - Hold BC
      - DRC, unrouted
      - Proof
-   * - ``top_z16``, first attempt
-     - +114.0
-     - +39.2
-     - +518.9
-     - -4.3
+   * - ``top_z16``
+     - +318.3
+     - +37.0
+     - +530.0
+     - +6.6
      - 0, 0
-     - not run on this layout
-   * - ``top_z16``, second attempt: the first, repaired on its extracted routes
-     - +114.0
-     - +42.8
-     - +518.9
-     - +7.7
+     - synthesized netlist proved unit by unit, routed netlist proved equal to it
+   * - ``slot_buffer_z256``
+     - +644.3
+     - +61.2
+     - +1,083.8
+     - +16.1
      - 0, 0
-     - proved, in three steps (below)
-   * - ``ram_app_z16``, with the pin strip
+     - routed netlist proved equal to the RTL
+   * - ``ram_app_z16``
      - +1,221.0
      - +44.9
      - +1,334.0
@@ -167,31 +169,67 @@ extraction, in ps.
      - 0, 0
      - routed netlist proved equal to the RTL
 
-``top_z16`` synthesizes to 251,301 cells with 33 macros, with a worst setup slack of +165.5 ps in
-synthesis' own estimate. The first attempt is the whole flow of ``make pnr`` for the build as it
-stood before units were kept, on the netlist synthesized without them (the same cell count and
-slack as with them). Its tree reaches
-the registers at 358.1 to 410.8 ps at WC (52.7 ps of skew) and 208.1 to 258.8 ps at BC (50.6 ps).
-Hold repair then found 374 failing ends (worst -22.7 ps) and added 1,185 buffers, against 58,159
-ends and 70,550 buffers in the last layout before the two changes above. Setup repair after the
-tree mended 200 ends (worst -195.7 ps, on the tag stage of the defect-map cache). After global
-route, 22 ends failed hold and 2,018 buffers were added. Detailed routing ended with no violation.
-After the final extraction one end missed hold at BC, the write address of a sign-RAM macro (library
-hold time 50 ps), by 4.3 ps.
+Every build passes every check on its first run. The routed netlists hold no taps or fillers, so the
+standard cells below are logic, buffers and ties. Hold buffers are those that hold repair added
+after the tree, after global route and on the extracted routes. Area and utilization count the
+standard cells and macros against the core.
 
-The second attempt went on from the routed design of the first, with the repair on the extracted
-routes that ``make pnr`` now runs before the fillers (5 ends, 250 hold buffers, routed again with no
-violation), and passes every check of timing and routing. The routed netlist holds 265,343
-standard cells, 3,453 of them hold buffers, and the 33 macros, in 48,041 um\ :sup:`2` (42 % of
-the core). The first attempt took 79 minutes on two cores of a loaded machine, the second 15.
+.. list-table::
+   :header-rows: 1
+   :widths: 22 16 14 12 18 18
+
+   * - Build
+     - Synthesized cells, macros
+     - Routed standard cells
+     - Hold buffers
+     - Area, um\ :sup:`2`
+     - Layout, proof
+   * - ``top_z16``
+     - 258,117, 33
+     - 273,864
+     - 2,865
+     - 48,927 (42 %)
+     - 44 min, 7 min
+   * - ``slot_buffer_z256``
+     - 37,469, 18
+     - 52,830
+     - 7,410
+     - 56,839 (26 %)
+     - 30 min, 1 min
+   * - ``ram_app_z16``
+     - 306, 4
+     - 1,176
+     - 310
+     - 1,259 (32 %)
+     - 5 min, 9 s
+
+The machine was shared, with a load of 20 to 30 on its eight cores for most of the run, so the
+times are a guide only.
+
+``top_z16`` synthesizes with a worst setup slack of +14.0 ps in synthesis' own estimate, on the
+enable of the address register of the defect-map cache's tag stage. After placement, 975 ends
+missed setup at WC, worst by 398.5 ps on a path from the reset input through the decoder front's
+plane read enable to the read data registers of a slot-buffer plane RAM. Synthesis sets the reset
+input false-path, so only the layout times it. The tree reaches the registers at 414.6 to 461.4 ps
+at WC (46.8 ps of skew) and at 232.1 to 277.6 ps at BC (45.5 ps). Hold repair after the tree found
+330 failing ends and added 1,161 buffers, and setup repair then mended all 975 ends. After global
+route, 56 ends failed hold and 1,704 buffers were added. Detailed routing ended with no violation,
+and the repair on the extracted routes added nothing.
+
+The slot buffer's tree reaches its registers at 497.0 to 536.1 ps at WC and 289.5 to 332.9 ps at
+BC. Hold repair added 2,534 buffers after the tree, 4,085 after global route and 791 on the
+extracted routes, against 47,968 in its last layout before the hold uncertainty and the mode for
+each corner.
 
 Proofs of ``top_z16``
 ---------------------
 
-The whole top against its RTL gave no answer in 1,500 s, so the netlist synthesized with the
-build's settings, its units kept, was proved unit by unit against the RTL by the unit proofs that
-the proof step of ``make pnr`` runs for ``top_z16``. Every unit is proved, each with the kept units
-below it and the macros as boxes:
+The whole top against its RTL gave no answer in 1,500 s, so the build keeps its units through
+synthesis, and ``make pnr`` proves its netlist in two steps. Each unit of the synthesized netlist is
+proved against its own RTL, with the kept units below it and the macros as boxes. Then the routed
+netlist is proved equal to the synthesized one, register by register, with the 33 macros compared
+at their pins. Both steps passed on this layout, the second in 78 s on three threads. The unit
+proofs took 338 s in all:
 
 .. list-table::
    :header-rows: 1
@@ -202,98 +240,86 @@ below it and the macros as boxes:
      - Time, s
      - x of the source
    * - ``bs_ldpc_top`` (top-level wiring)
-     - 35
-     - 4
+     - 36
+     - 2
      - none
    * - ``bs_slot_buffer``
-     - 153,955
-     - 364
+     - 154,178
+     - 142
      - any value
    * - ``bs_stuck_learner``
-     - 28,451
-     - 41
+     - 28,653
+     - 22
      - any value
    * - ``bs_defect_cache``
-     - 24,298
-     - 50
+     - 24,579
+     - 20
      - any value
    * - ``bs_apb_regs``
-     - 14,196
-     - 9
+     - 15,009
+     - 11
      - any value
    * - ``bs_dec_record``
-     - 13,423
-     - 12
+     - 13,407
+     - 11
      - none
    * - ``bs_dec_front`` (with its rotator)
-     - 5,207
-     - 8
+     - 5,192
+     - 4
      - none
    * - ``bs_output_formatter``
-     - 3,333
+     - 3,737
      - 5
      - any value
    * - ``bs_dec_back`` (with its rotator)
-     - 2,481
-     - 5
+     - 2,489
+     - 2
      - none
    * - ``bs_sense_rx``
-     - 2,264
-     - 6
+     - 2,272
+     - 3
      - none
    * - ``bs_job_scheduler``
-     - 2,108
-     - 5
+     - 2,136
+     - 2
      - any value
    * - ``bs_dec_check_node``
-     - 2,074
+     - 2,075
      - 4
      - none
    * - ``bs_dec_issue``
-     - 1,895
-     - 4
+     - 1,899
+     - 2
      - any value
    * - ``bs_dec_qfifo``
-     - 1,056
-     - 4
+     - 1,046
+     - 1
      - none
    * - ``bs_dec_fetch``
-     - 829
-     - 5
+     - 835
+     - 3
      - none
    * - ``bs_ldpc_decoder`` (wiring and RAM wrappers)
-     - 421
+     - 419
      - 3
      - none
    * - ``bs_dec_term``
-     - 121
-     - 3
+     - 122
+     - 2
      - none
 
-The layout was made from the netlist synthesized without kept units, which has the same cell count
-and slack but differs in a few hundred registers. Three proofs tie its routed netlist to the RTL:
+A proof of an earlier routed netlist against the RTL of the whole top, with the stages of synthesis
+as hints, gave no answer in 2,400 s on one thread.
 
-- each unit of the netlist with its units kept against its RTL, as in the table
-- that netlist, flattened by Yosys, against the netlist that was laid out, one-way with registers
-  free and the 33 macros compared at their pins (about 8 minutes on two threads). A
-  register-by-register comparison of the two was inconclusive, since not every register has a
-  partner
-- the routed netlist of the second attempt against the netlist that was laid out, register by
-  register, with the 33 macros compared at their pins (about 3 minutes on one thread)
+``make gate-sim`` passes on the synthesized netlist of this build, which is the one laid out. We
+also ran it on the routed netlist (``GATE_NETLIST`` set to the flow's final netlist), where it
+passes as well.
 
-The second was run by hand, and the third with the job that ``make pnr`` writes for a build with
-kept units, on the files of this layout. A build of
-``top_z16`` by ``make pnr`` as it stands lays out the netlist with its units kept, so its two steps
-close the chain without the second proof. A proof of the routed netlist against the RTL of the
-whole top, with the stages of synthesis as hints, gave no answer in 2,400 s on one thread.
+Earlier layouts
+---------------
 
-The slot buffer was last laid out before the hold uncertainty, the mode for each corner and the
-strip along the register-file pins were added. It then passed every check, with setup slack +407.1
-(WC) and +818.3 (BC), hold slack +37.2 (WC) and +1.9 (BC), and 77,608 buffers among its 115,942
-standard cells, most placed by hold repair on the port paths. It was not run again.
-
-Earlier layouts of ``top_z16``, on the RTL before the column-weight rule of the matrix check, the
-scheduler's lookup fix and the review's module splits, did not close. The last two met timing after
+Layouts of ``top_z16`` on the RTL before the column-weight rule of the matrix check, the
+scheduler's lookup fix and the review's module splits did not close. The last two met timing after
 global route with about 70,000 hold buffers, then left 3,838 and 2,429 violations after detailed
 routing (with macro halos of 2 and 5 um), most on M4 at the register-file pins, and the extraction
 refused both layouts.
