@@ -23,7 +23,7 @@ Verification weaknesses
 - The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
 - ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
-- Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the Z = 16 netlist that was laid out and on the netlist with its units kept, both of the RTL of this layout.
+- Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the synthesized Z = 16 netlist of the latest ``make pnr``, which is the one laid out, and on its routed netlist.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.
 - The decoder testbench's Verilator build has one C++ unit of 4.5 MB that mixes its test bodies with the top's evaluation and is compiled at ``-O1``, which takes about 12 minutes of one core. On fewer than four jobs the test runner holds back every run while a build compiles, so the other core waits for that time. ``flow_stats_saturate`` took 254 s of its 300 s ``TEST_TIMEOUT`` in the simulator when run with four other tests beside it on six cores that other work also loaded.
 - The simulator once restarted itself after an internal fault in ``defect_bad_after_pass`` and ran past the 300 s limit. The test passed in 6.8 s when run again.
@@ -43,7 +43,6 @@ Design weaknesses
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
 - Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +57 ps (total 0 ps, 321,096 cells), worst on the held line's way candidates in the defect cache's tag stage, but its own estimate of the layout leaves only 5 ps, on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``). We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped, so the layout of the full-size block may miss 480 MHz on this path. The worst paths move with any change of the text: other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps before this fix. Neither was changed, because in this build both have more than 200 ps.
-- The layout of the whole block at Z = 16 that closes (``make pnr``, build ``top_z16``, second attempt) was not made by the committed flow end to end. Its netlist was synthesized without kept units, and it is tied to the unit proofs by a proof of that netlist against the one with its units kept. Its second attempt went on from the routed design of the first with the repair on extracted routes, which the flow now runs before the fillers. It was laid out on the RTL before the registered APB request, the learner's rebuild of a corrupted entry and the learner's list size as a parameter, so it must be run again on the final RTL. The netlist with its units kept was read and linked by the flow's floorplan step, which removed 929 unused cells (471 of the netlist that was laid out), and was not laid out further, so the register-by-register proof of a routed netlist against it has not been run.
-- The slot buffer alone at Z = 256 needed about 48,000 hold buffers on its port paths and a hold repair with a 60 % buffer cap. That layout was made before the hold uncertainty of 20 ps and the timing mode for each corner, and it was not run again since. A run started for this was stopped in placement for lack of time.
+- The decoder front gates its RAM read enables with the reset input itself, so that input reaches the read data registers of the slot buffer's plane RAMs within one cycle. Synthesis sets the reset input false-path and does not time it. In the layout of ``top_z16`` (``make pnr``) it was the worst path after placement, 398.5 ps short at WC, and the setup repair after the clock tree mended it.
 - The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

@@ -93,13 +93,13 @@ Each figure names the make target that measured it. The targets are the customer
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
 | worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +57 ps, total 0 ps, worst on the held line's way candidates in the defect cache's tag stage, 321,096 cells, 149 macros; synthesis's own estimate of the layout leaves 5 ps, on the table address into the tag compares (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, total 0 ps, 193,201 cells, 113 macros; synthesis's own estimate of the layout leaves 50 ps | `make synth SYNTH_TOP=bs_ldpc_decoder` |
-| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +407 / +37 ps, BC +818 / +2 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL, before the hold uncertainty and the timing mode for each corner; not run again since, see the known issues | `make pnr` (build `slot_buffer_z256`) |
-| whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +114.0 / +42.8 ps, BC +518.9 / +7.7 ps, 0 DRC, 0 unrouted, 265,343 cells (3,453 hold buffers) and 33 macros in 48,041 um2; the netlist with its units kept proved against the RTL unit by unit, the netlist that was laid out against it, and the routed netlist against the netlist that was laid out (second attempt, on the RTL before the registered APB request and the rebuild of a corrupted entry, see the layout note and the known issues) | `make pnr` (build `top_z16`) |
+| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +644.3 / +61.2 ps, BC +1,083.8 / +16.1 ps, 0 DRC, 0 unrouted, 52,830 cells (7,410 hold buffers) and 18 macros, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
+| whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +318.3 / +37.0 ps, BC +530.0 / +6.6 ps, 0 DRC, 0 unrouted, 273,864 cells (2,865 hold buffers) and 33 macros in 48,927 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
 | one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout | at least 0 ps, clean, proved | WC +1,221.0 / +44.9 ps, BC +1,334.0 / +16.0 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
 | line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.7%, 60 of 60 cover points | `make test` then `make coverage` |
-| synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out and on the netlist with its units kept, both of the RTL before the registered APB request and the rebuild of a corrupted entry | `make gate-sim` |
+| synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out, and on its routed netlist | `make gate-sim` |
 | formal proofs at small sizes | every listed proof passes | 12 of 12 pass, 8 full proofs and 4 bounded (see the test plan); the learner's list proofs do not decide and are not listed (missed, see the known issues) | `make formal` |
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
 | register header against the interface note and the register model | no difference | 24 registers, 52 fields, 15 reset values and 30 codes, no difference | `make lint` |
 
-The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0. Its layout at Z = 16 closes at both corners and is proved equal to its RTL, but that RTL is older than the registered APB request and the rebuild of a corrupted entry, so the layout must be run again. Synthesis's own estimate of the layout leaves only 5 ps at 480 MHz. Both are listed in the known issues.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0. Its layout at Z = 16 closes at both corners on the current RTL and is proved equal to it, and the slot buffer at full size closes as well. Synthesis's own estimate of the layout of the whole block at Z = 256 leaves only 5 ps at 480 MHz, which the known issues list.
