@@ -131,7 +131,7 @@ macros stay in ``top_z16``.
 Results
 -------
 
-The figures come from one run of ``make pnr`` on the release RTL, each build from synthesis through
+The figures come from one run of ``make pnr`` on the current RTL, each build from synthesis through
 its proofs by the committed flow. ``top_z16`` ran on three cores. The two unit builds ran beside it
 on one core each, by the same per-build step that ``make pnr`` runs. Slacks are worst slacks after
 the final extraction, in ps.
