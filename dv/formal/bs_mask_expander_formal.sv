@@ -128,6 +128,21 @@ module bs_mask_expander_formal
   localparam logic [2:0] STATE_EXPAND = 3'd2;
   localparam logic [2:0] STATE_FLUSH = 3'd3;
 
+  // The last cycle's state, for the report rule.
+  logic busy_q;
+  logic out_of_reset_q;
+  logic live_q;
+  logic stale_q;
+  logic result_q;
+
+  always_ff @(posedge clk) begin
+    busy_q <= !idle;
+    out_of_reset_q <= rst_n;
+    live_q <= u_expander.live;
+    stale_q <= u_expander.stale_q;
+    result_q <= result_valid;
+  end
+
   logic [1:0] in_flight;
   logic       loading;
   logic       expanding;
@@ -163,6 +178,17 @@ module bs_mask_expander_formal
       assert (!expanding || 32'(elapsed_q) <=
               LOAD_CYCLES + 1 + 32'(u_expander.column_q) + 32'(u_expander.pointer_q));
       assert (3'(u_expander.state_q) != STATE_FLUSH || 32'(elapsed_q) < EXPAND_CYCLES);
+
+      // Contract of the defect_serve proof: a dropped lookup keeps the expander only while it
+      // loads, and a run reports in its last cycle exactly when its lookup stayed live.
+      assert (idle || loading || !u_expander.stale_q);
+      assert (!loading || 32'(elapsed_q) <= LOAD_CYCLES);
+      if (busy_q && out_of_reset_q) begin
+        assert (result_q == (idle && live_q && !stale_q));
+      end
+      if (result_q && out_of_reset_q) begin
+        assert (idle);
+      end
     end
   end
 
