@@ -356,7 +356,8 @@ SBY ?= sby
 FORMAL_XFAIL :=
 FORMAL_PROOFS := job_scheduler-ownership job_scheduler-order job_scheduler-lookup sense_rx defect_cache-ownership \
   defect_cache-answer dec_front dec_term sched_order-count3 sched_order-count4 fifo stuck_learner \
-  learn_lists-order learn_lists-capacity learn_lists-keeps learn_select learn_scan mask_expander
+  learn_lists-order learn_lists-capacity learn_lists-keeps learn_select learn_scan mask_expander \
+  defect_serve-bound defect_serve-reach
 
 $(FORMAL_DIR)/%.result:
 	@name=$*; file=$${name%%-*}; task=$${name#$$file}; task=$${task#-}; \
