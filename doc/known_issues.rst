@@ -6,14 +6,14 @@ Each line is a failing test, a missed target, a feature not yet built or a known
 Missed targets
 --------------
 
-- The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
-- The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part: the expander is idle again at most 231 cycles after a start, a refused line read not counted (``mask_expander``, k-induction at depth 6 on the expander alone, Z = 16). The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions ahead of it, was not put to a formal proof, because a run from reset cannot reach 3 x 231 cycles and no inductive harness of the tag stage's serving order was written. It rests on the cache checker's ``mask_result_bound`` in simulation. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, because with lookups free such a slot can pass a waiting owner again and again. Whether the scheduler's job flow can do so within an expansion was not studied.
+- The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The proofs of the cache's lines and miss registers are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so neither reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 - CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) is not met after two rounds of cuts. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0`` and the formal side moved behind ``make test`` on fewer than four cores. No two-core run was made on those changes. The decoder testbench's one large unit and the ownership proof are the next cuts.
 - ``learn_wait_run`` fails in Verilator and passes in the simulator. In the last CI run its Verilator run ended after 3.2 s with "no learning job waited while the learner ran": the probe of the scheduler's slot table never saw a slot in its learn-wait state while another slot was learning, so the case that the test exists for (a learning job waiting for the learner's run of another slot) was not reached there. It passed in both simulators before this work's changes to the APB timing, the learner's second fetch and the Verilator test build, and the cause was not looked for. It is marked as a known failure in Verilator only.
 
 Verification weaknesses
 -----------------------
 
+- The bound on the scheduler's mask result (specification, section Cache) is proved from the fill's end, in the expander's part (``mask_expander``) and the tag stage's part (``defect_serve-bound``, with the expander replaced by its proved contract). The 4 cycles from the last beat to the fill's end are not part of these proofs. The tag stage's proof assumes that no scheduler lookup enters the stage with a tid already in the cache, which rests on ``job_scheduler-lookup`` and the 64 requests a generation takes to wrap. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, because with lookups free such a slot can pass a waiting owner again and again. Whether the scheduler's job flow can do so within an expansion was not studied.
 - ``dec_flip`` reaches a flip in the pass after the ending pass (DR2) only on the team's base matrix with every shift zero, where each lane decodes on its own on a graph with 4-cycles. On the team's own matrix no such frame is known: the test's earlier search and offline searches of about 12,700 frames with weak, wrong and erased bits found none. In every early-ended frame the slot model still flags any X write of a later pass.
 - ``defect_fill_end_lookup``, ``defect_commit_waits_owner`` and ``defect_lookup_held_line`` place the last R beat or the lookup by a sweep of release times or delays, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.

@@ -595,7 +595,7 @@ Formal proofs
 
 ``make formal`` runs the harnesses of ``dv/formal`` with Yosys and sby at the sizes below. A harness drives its unit from free inputs and assumes only what the neighbouring units and the interface guarantee, most of it stated as checker assertions on those units, together with a locked configuration and the reductions named in the table. It states every property as an immediate assertion that names the concurrent assertion it mirrors. The checker of ``bs_sched_order`` is proved as it stands, because its assertions are single expressions. A proof passes only on sby's PASS. A counterexample, an undecided induction or the time-out (``FORMAL_TIMEOUT``, 3,600 s) fails the target after every proof has run. A proof that finds a fault in the design stays in and is named in ``FORMAL_XFAIL`` with its known issue. It must then end in a counterexample, and any other end fails the target.
 
-Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs are BMC runs and show that no violation exists within the stated number of cycles after reset.
+Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs are BMC runs and show that no violation exists within the stated number of cycles after reset. A cover task passes only when every cover statement of its harness is reached within its depth.
 
 .. list-table::
    :header-rows: 1
@@ -651,11 +651,21 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - bounded, 40 cycles (``defect_cache-answer``)
      - ``learn_answer_after_fill`` and the five above
      - passes
-   * - the mask expander is idle again at most 231 cycles after a start, a cycle in which its line read is refused not counted, with the load's reads, the data in flight and the expansion's columns and slots tied to the count as lemmas
+   * - the mask expander is idle again at most 231 cycles after a start, a cycle in which its line read is refused not counted, with the load's reads, the data in flight and the expansion's columns and slots tied to the count as lemmas. A run whose lookup was seen not live keeps the expander only while it loads, and a run reports in its last busy cycle exactly when its lookup was live in every busy cycle
      - ``bs_mask_expander``, Z = 16, line read data, grants and live bits free, the port's 3-cycle read latency modelled, the header of a line counting at most 64 slots, a start only while idle
-     - full, k-induction at depth 6, 5 s (``mask_expander``)
+     - full, k-induction at depth 6, 3 s (``mask_expander``)
      - ``mask_result_bound`` (its expander part)
      - passes
+   * - a scheduler lookup that becomes a waiting fill owner gets its result within 717 cycles of its fill's last beat, with the lemmas that its record stays ready until the expander takes it, that no tid is held twice by the tag stage, the join records and the expander, and that the work still ahead of it fits in the bound
+     - ``bs_defect_tags`` at the product's 4 ways by 16 sets, 8 miss registers and 3 slots, the expander replaced by the contract of the row above, fills, write responses, the answer stream, the learner and live bits free
+     - full, k-induction at depth 1, 9 s (``defect_serve-bound``)
+     - ``mask_result_bound`` (its cache part)
+     - passes
+   * - the highest slot meets the bound of the row above exactly, and a later owner goes ahead of a timed one
+     - as above at 2 ways by 2 sets and 2 miss registers, the expander's 230 and 20 cycles cut to 4 and 2 (a bound of 21 cycles)
+     - cover, 30 cycles, 91 s (``defect_serve-reach``)
+     - ``mask_result_bound``
+     - both reached, at cycles 23 and 6
    * - a frame issues no iteration past its limit, and the write-back of the last edge of its limit pass is followed by its done two cycles later
      - ``bs_dec_issue`` with ``bs_dec_term``, the pipeline between them an in-order queue of up to 4 edges with a free delay, matrix stream, hazards and records free
      - full, pdr
@@ -726,6 +736,14 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``dec_term``
    * - the expander steps one column past the last before its flush
      - ``mask_expander`` (its induction fails), and a bounded run of its harness at cycle 166, where the expander reaches column 144
+   * - the expander stays in its expansion when its lookup goes stale
+     - ``mask_expander`` (its induction fails), and a bounded run of its harness at cycle 23
+   * - the expander goes idle after the flush without its report
+     - ``mask_expander`` (its induction fails), and a bounded run of its harness at cycle 167
+   * - the tag stage lets a hit start the expander ahead of a waiting owner
+     - ``defect_serve-bound`` (its induction fails), and a bounded run of its harness at the cover task's sizes, with every assertion but the bound removed, at cycle 21
+   * - a lookup that waits on a transaction clears the ready flag of every join record
+     - ``defect_serve-bound`` (its induction fails), and the same bounded run at cycle 21
    * - the end decision ignores the limit flag and ends a frame only on early termination
      - ``dec_term``
    * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
@@ -757,7 +775,17 @@ Four faults were also applied to copies of the tree and run in the simulator wit
 
 For the four faults in the lists and the selection, the proof itself failed its induction, and a bounded run of the same harness (depth 24, or 40 for the selection) found a counterexample at the cycle given. The two faults in the scan were run in the bounded form only (depth 20). In every one of them an induction lemma failed first, ahead of the property it supports.
 
-The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part. The header count of at most 64 slots is assumed, because a line the expander reads has passed the fill's checks or holds the learner's entry. A first run of the ``mask_expander`` harness with abc pdr and no lemmas had not decided after about 4 minutes and was stopped. The second, with the lemmas above and k-induction, passes. The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it, has no formal proof. A run from reset cannot reach 3 x 231 cycles, and no inductive harness of the tag stage's serving order was written. The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat), leaves out the cycles in which the expander's line read is refused, and allows 231 cycles for each expansion of a slot whose lookup became a waiting owner after the one timed. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
+The bound on the scheduler's mask result (specification, section Cache) is proved in two parts. ``mask_expander`` proves the expander's part. The header count of at most 64 slots is assumed, because a line the expander reads has passed the fill's checks or holds the learner's entry. A first run of that harness with abc pdr and no lemmas had not decided after about 4 minutes and was stopped. The second, with the lemmas above and k-induction, passes. The same harness proves the two rules the cache's part takes from the expander: a dropped lookup keeps it only while it loads, and it reports in its last busy cycle exactly when its lookup stayed live.
+
+``defect_serve-bound`` proves the cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it. A run from reset cannot reach 3 x 231 cycles, so the harness drives the tag stage alone and replaces the expander with its proved contract: busy for at most 230 counted cycles after a start, and only while it loads (20 cycles) once its lookup has been seen not live. The induction rests on a lemma that weighs the work still ahead of a timed owner: the rest of the expander's run, 231 cycles for each lower ready owner that became ready no later than it, and 230 for its own run. The proof decided on the first attempt, in k-induction at depth 1, with 7 s of process time. The times in the table for the expander and serving-order proofs are wall times of a ``make formal JOBS=2`` in which all 20 proofs passed in 11 minutes. It differs from the checker in three points.
+
+- It times a lookup from its fill's end, taken as 4 cycles after the last beat as the checker does. The fill's pipeline from the beat to that end is not part of the proof.
+- It times only an owner that the tag stage still holds live in the cycle its fill ends, with its slot live in that cycle. The checker starts on any slot that is live in that cycle, also one whose lookup the cache drops there because the slot was not live in the cycle before.
+- It does not count an expansion of a later owner that goes first, from its start to its end, where the checker takes 231 cycles off at its start. Such an expansion never lasts longer than that, so the count of the proof is never below the checker's.
+
+The scheduler is assumed to send no lookup whose tid is already in the tag stage, a join record or the expander, which holds because a slot has one lookup at a time (``job_scheduler-lookup``) and a generation takes 64 requests to wrap. Fills, write responses, the answer stream, the learner and the live bits are free, so the proof holds for any order of fill ends. The cover task shows that the bound has no slack in the proof's model: with the expander's figures cut to 4 and 2 cycles, the highest slot gets its result exactly at the bound of 21 cycles, behind a dropped lookup's line read whose reads were refused and the expansions of both other slots. A run by hand that also held each slot's generation while it was live reached the same cycle. The faults in the table were run in copies, each through the proof and through a bounded run of the harness. The exception for a lower slot that became a waiting owner later is listed in the known issues.
+
+The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat), leaves out the cycles in which the expander's line read is refused, and allows 231 cycles for each expansion of a slot whose lookup became a waiting owner after the one timed. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The proofs of the cache's lines and miss registers are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Running the tests in CI
 -----------------------

@@ -98,7 +98,7 @@ Each figure names the make target that measured it. The targets are the customer
 | one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout | at least 0 ps, clean, proved | WC +1,221.0 / +44.9 ps, BC +1,334.0 / +16.0 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
 | line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.7%, 60 of 60 cover points | `make test` then `make coverage` |
 | synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out and on the netlist with its units kept, both of the RTL before the registered APB request and the rebuild of a corrupted entry | `make gate-sim` |
-| formal proofs at small sizes | every listed proof passes | 12 of 12 pass, 8 full proofs and 4 bounded (see the test plan); the learner's list proofs do not decide and are not listed (missed, see the known issues) | `make formal` |
+| formal proofs at small sizes | every listed proof passes | 20 of 20 pass, 15 full proofs, 4 bounded and 1 cover run (see the test plan); the learner's list proofs decide at 4 slots only (missed, see the known issues) | `make formal` |
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
 | register header against the interface note and the register model | no difference | 24 registers, 52 fields, 15 reset values and 30 codes, no difference | `make lint` |
 
