@@ -8,6 +8,7 @@ module tb_learner;
 
   localparam time CLOCK_PERIOD = 2ns;
   localparam int JOB_TIMEOUT = 20000;
+  localparam int WATCHDOG_CYCLES = 200000;
   localparam logic [31:0] HARD_DEFAULT = 32'h000000C4;
   localparam logic [31:0] SOFT2_DEFAULT = 32'h0000EA26;
   localparam logic [31:0] SOFT3_DEFAULT = 32'hFDB91357;
@@ -1094,6 +1095,14 @@ module tb_learner;
     end else begin
       $display("TEST FAILED with %0d errors", errors);
     end
+    $finish;
+  end
+
+  // A learner that never finishes a job also never raises start_ready again, and the next job
+  // would wait on it for good.
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $display("TEST FAILED by the cycle watchdog");
     $finish;
   end
 
