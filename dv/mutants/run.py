@@ -66,22 +66,21 @@ def command_from(template, test, cache):
     return words
 
 
+# Output goes straight to the log, because a mutant that makes a checker fire every cycle writes
+# gigabytes before the time-out, far more than the flow should hold in memory.
 def run(command, cwd, log, timeout):
     with open(log, "w") as handle:
         handle.write("$ " + " ".join(shlex.quote(word) for word in command) + "\n")
         handle.flush()
-        process = subprocess.Popen(command, cwd=cwd, stdout=subprocess.PIPE,
-                                   stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(command, cwd=cwd, stdout=handle, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
         try:
-            output, _ = process.communicate(timeout=timeout)
-            code = process.returncode
+            code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
             os.killpg(process.pid, signal.SIGKILL)
-            output, _ = process.communicate()
+            process.wait()
             code = None
-        text = output.decode(errors="replace")
-        handle.write(text)
-    return code, text
+    return code
 
 
 def killing_tests(row):
@@ -91,8 +90,16 @@ def killing_tests(row):
     return row["result"][len(KILLED_BY):].split(" (", 1)[0].split(",")
 
 
-def passed(code, text):
-    return code == 0 and PASSED_LINE.search(text) and not FAILED_LINE.search(text)
+def passed(code, log):
+    if code != 0:
+        return False
+    seen = False
+    with open(log, errors="replace") as handle:
+        for line in handle:
+            if FAILED_LINE.search(line):
+                return False
+            seen = seen or bool(PASSED_LINE.search(line))
+    return seen
 
 
 def prepare(root, work):
@@ -167,14 +174,14 @@ class Flow:
     def simulate(self, work, test, log):
         cache = work / "cache"
         lint = command_from(self.args.sim_lint_command, test, str(cache))
-        code, _ = run(lint, work, log.with_suffix(".build.log"), self.args.timeout)
+        code = run(lint, work, log.with_suffix(".build.log"), self.args.timeout)
         if code != 0:
             return "build-error"
-        code, text = run(command_from(self.args.sim_command, test, str(cache)), work, log,
-                         self.args.timeout)
+        code = run(command_from(self.args.sim_command, test, str(cache)), work, log,
+                   self.args.timeout)
         if code is None:
             return "killed"
-        return "survived" if passed(code, text) else "killed"
+        return "survived" if passed(code, log) else "killed"
 
     def baseline(self, name):
         work = self.build / f"baseline_{name}"
