@@ -809,11 +809,13 @@ A CPU figure below is the user and system time of the processes, which we give w
      - under 1 s
      - ``make elab``
    * - ``make mutants`` on 2 jobs
-     - 678 s CPU, 394 s wall
+     - 2,280 s CPU, 1,056 s wall, of which the runs of M013, M015, M016, M018, M022 and M023 in ``tb_top`` took 1,150 s (M013 the longest at 295 s, against 23 s for its test on the unchanged design)
      - ``make mutants``
-   * - proof of mutant ``M006``
-     - 645 partitions, three of them timed at 0.05 s CPU or less each, and 511 passed in 8.7 min wall on one job (not run to the end)
+   * - ``make mutants-equiv`` on one job
+     - 437 s CPU, 875 s wall at a load average above 20, the M017 control the longest at 291 s. The M006 proof decided all of its 645 partitions, 639 by induction and 6 by PDR, in 161 s
      - ``make mutants-equiv``
+
+A killed mutant of the top level costs more than its test, because ``tb_top`` counts an error and runs on to the end of the test or to its watchdog of 4,000,000 cycles. M013, M016, M018 and M022 are reported within the first 32 µs but ran for 4 to 8 ms of simulated time. M015 is caught only by the watchdog and M023 first at 2.2 ms, so these two need the long runs.
 
 Most of the top-level build's C++ is still testbench code, because Verilator inlines the testbench's module tasks and functions at every call, and the Z = 16 build carries the same testbench. The APB transfer, which made 24,846 of the build's 27,660 clock waits, and the register accesses are now class tasks, which are compiled once, and the reference model's entry functions are not inlined. Verilator's lifetime passes took 278 s of the 334 s of the old Verilation in the inlined test bodies and are turned off. Compiled alone, the largest test file of the old build took 150 s at ``-Os``, 62 s at ``-O1`` and 25 s at ``-O0``, and a file of the RTL's evaluation 21 s, 21 s and 12 s. The builds are therefore compiled at ``-O1``, and the C++ units that hold only test bodies, which run once a test, at ``-O0``.
 
@@ -843,10 +845,10 @@ The Z = 256 build therefore compiles about 38 s of CPU longer than before. The Z
 
 The ``tb_decoder`` build is small enough to need no groups. Its RTL is inlined into the top, so one file of 4.5 MB holds the test bodies (the main test's coroutine is 40,533 of its 42,821 lines) and also the top's evaluation functions, which run every cycle. The runner compiles a unit at ``-O0`` only when every function in it is a test body, so this file stays at ``-O1``. Its 733 s of CPU alone at ``-O1`` are nearly all of the build's compile, against 55 s at ``-O0``, With that file alone at ``-O0`` and the rest at ``-O1``, ``dec_random`` ran in 89 s of CPU against 84 s, with the same end time, the two run at the same time. The runner does not yet compile such a mixed unit at ``-O0``. The RTL's sequential logic is in a second file of 2.7 MB.
 
-We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
+We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, about 45 for the mutants and their proofs, of which the mutants take 38, and 2 for lint and elaboration, the total is about 150 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
 - On 8 cores the estimate is about 20 minutes.
-- On 2 cores it is about 70 minutes. A ``.ci/run`` limited to 2 cores, with the background's one job beside the builds, took 875 s for the Z = 256 build (51 s of Verilation, 823 s of compile), more than half of its 30-minute ``BUILD_TIMEOUT``. The background now waits for ``make test`` there, so each build has both cores to itself.
+- On 2 cores it is about 75 minutes. A ``.ci/run`` limited to 2 cores, with the background's one job beside the builds, took 875 s for the Z = 256 build (51 s of Verilation, 823 s of compile), more than half of its 30-minute ``BUILD_TIMEOUT``. The background now waits for ``make test`` there, so each build has both cores to itself.
 
 The figures of the old ``make test`` and of the ownership proof come from the last CI run that ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. Neither estimate has been checked by a CI run with the present builds.
 
