@@ -179,8 +179,9 @@ class Flow:
             return "build-error"
         code = run(command_from(self.args.sim_command, test, str(cache)), work, log,
                    self.args.timeout)
+        # A run cut by the wall clock is no kill, only the testbench's own watchdog is.
         if code is None:
-            return "killed"
+            return "timeout"
         return "survived" if passed(code, log) else "killed"
 
     def baseline(self, name):
