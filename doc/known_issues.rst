@@ -7,7 +7,7 @@ Missed targets
 --------------
 
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The cache proofs are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so no proof reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
-- The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part: the expander is idle again at most 231 cycles after a start, a refused line read not counted (``mask_expander``, k-induction at depth 6 on the expander alone, Z = 16). The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions ahead of it, was not put to a formal proof, because a run from reset cannot reach 3 x 231 cycles and no inductive harness of the tag stage's serving order was written. It rests on the cache checker's ``mask_result_bound`` in simulation. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, because with lookups free such a slot can pass a waiting owner again and again. Whether the scheduler's job flow can do so within an expansion was not studied.
+- The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part: the expander is idle again at most 231 cycles after a start, a refused line read not counted (``mask_expander``, k-induction at depth 6 on the expander alone, Z = 16). The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions ahead of it, was not put to a formal proof, because a run from reset cannot reach 3 x 231 cycles and no inductive harness of the tag stage's serving order was written. It rests on the cache checker's ``mask_result_bound`` in simulation. The bound adds 231 cycles for each expansion of a lower slot whose lookup became a waiting owner later and went first, and the scheduler's job flow lets slots 0 and 1 do that to slot 2 without limit. A job sends one lookup, so a slot becomes an owner again only with its next job, and a job leaves its slot soon after its mask result only when its read then ends in error, because a decode takes at least 576 cycles and the packet of an erased job 257 beats. When slots 0 and 1 run jobs that start at the mask step and whose reads end that way, each slot takes its next job while the other slot's expansion runs, and the cache, which serves waiting owners lowest slot first, takes that job's lookup ahead of slot 2 again. This goes on while every such fill ends at most 231 cycles after the slot's previous mask result and the host keeps such jobs queued, so the wait of slot 2 grows by 231 cycles a job and has no bound. It ends when that traffic stops. Slot 1 can be passed at most once, because slot 0 cannot be an owner again when its own expansion ends and slot 2 never goes ahead of slot 1, and slot 0 is never passed, so their bounds are 948 and 717 cycles. ``mask_wait_highest`` measured 9,934 cycles from the last beat of slot 2's fill to its result, with 41 passes (bound with the additions 10,188). ``mask_wait_just_in_time`` kept the passes going with each fill ending exactly 231 cycles after the previous result, and a run outside the list at 232 cycles lost them after one pass. ``mask_wait_middle`` measured 694 cycles for slot 1 with one pass. In ``mask_wait_highest`` the truncated read of each later job ended 449 cycles after its request was accepted, so the traffic needs reads that fail within about 1 us. Serving waiting owners oldest first would remove the addition.
 - CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) is not met after two rounds of cuts. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0`` and the formal side moved behind ``make test`` on fewer than four cores. No two-core run was made on those changes. The decoder testbench's one large unit and the ownership proof are the next cuts.
 
 Verification weaknesses

@@ -245,6 +245,8 @@ Top-level tests
      - a lookup joined to a write-back answered OKAY while a hit keeps the expander busy and three misses fill the set, after which the owner must get the new entry (T12)
    * - ``defect_lookup_held_line``
      - a job that starts at the mask step is submitted at a sweep of delays after the learner's answer, so that its lookup hits the line the learner holds before the commit. The entry has no promoted slot and the commit promotes them all, so the lookup must decode without the mask and a lookup after the commit with it. At least one lookup must fall between the answer and the first commit beat on the learner's link
+   * - ``mask_wait_highest``, ``mask_wait_just_in_time``, ``mask_wait_middle``
+     - one slot's lookup waits on a held fill while the other two slots run jobs that start at the mask step, each ended by a one-beat truncated read released at its mask result, so that the slot's next job joins a fresh fill at once. ``mask_wait_highest`` queues 40 such jobs while slot 2 waits, ``mask_wait_just_in_time`` 10 while slot 2 waits and ``mask_wait_middle`` 10 while slot 1 waits. The wait from the fill's last R beat to the mask result must stay within the specification's bound plus 231 cycles for each expansion of a later owner that went ahead, and a lower slot must become an owner during the wait. ``mask_wait_just_in_time`` places the end of every later fill 231 cycles after the slot's previous result and fails on a lap that misses that cycle
    * - ``defect_table_size``
      - every ``DEFECT_SIZE`` from 0 to 20, two reserved sizes and bases that wrap at 2^40, every read address checked (DR11)
    * - ``defect_reset``
