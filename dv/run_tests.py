@@ -279,6 +279,9 @@ class Runner:
         # A testbench module that is not inlined into the top, such as one holding a class, puts its
         # name between the two parts.
         body = re.compile(r"_eval_initial__TOP__(\w+__)?Vtiming")
+        # A testbench class named tests, or with a name ending in _tests, holds test bodies as static
+        # tasks, and Verilator writes each class into files of its own.
+        test_class = re.compile(r"__03a__03a(?:\w+_)?tests__Vclpkg__\d+\.cpp$")
         # An initial block that loops forever, such as a BFM or a monitor, runs every cycle, so its
         # unit keeps the build's level.
         forever = re.compile(r"^    while \(true\) \{$", re.M)
@@ -292,12 +295,16 @@ class Runner:
             unit = directory / f"{stem}.cpp"
             parts = re.findall(r'^#include "([^"]+\.cpp)"', unit.read_text(), re.M) or [unit.name]
             names = []
+            classes = False
             endless = False
             for part in parts:
                 text = (directory / part).read_text(errors="replace")
-                names.extend(definition.findall(text))
+                if test_class.search(part):
+                    classes = True
+                else:
+                    names.extend(definition.findall(text))
                 endless = endless or forever.search(text) is not None
-            if names and not endless and all(body.search(name) for name in names):
+            if (names or classes) and not endless and all(body.search(name) for name in names):
                 bodies.append(unit.with_suffix(".o").name)
         if not bodies:
             return makefile
