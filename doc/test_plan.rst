@@ -799,8 +799,8 @@ A CPU figure below is the user and system time of the processes, which we give w
    * - simulator runs of 14 long tests (the mutants' tests, ``flow_stress``, ``flow_gaussian``, ``throughput_top``, ``defect_random``, ``dec_throughput``)
      - 217 s CPU in all, ``defect_random`` the longest at 39 s
      - ``dv/run_tests.py --simulators sim``, the runner of ``make test``
-   * - the 17 decoder tests in both halves on 2 jobs, with the ``tb_decoder`` build
-     - 554 s CPU, 342 s wall, the Verilator runs taking four times the simulator's wall time
+   * - the 17 decoder tests in both halves on 2 jobs, with a clean ``tb_decoder`` build
+     - 1,019 s CPU, 682 s wall, the build 275 s of it (1,665 s CPU, 1,190 s wall and 836 s with the tests inlined into the main block)
      - ``make test ONLY='^dec_' JOBS=2``
    * - ``make lint``
      - 67 s CPU
@@ -835,13 +835,15 @@ Verilator writes a file that is too large for a group as a unit of its own, besi
    * - Z = 16, one of two units of test bodies outside a group (now at ``-O0``)
      - 32 s CPU
      - 16 s CPU
-   * - ``tb_decoder``, the file with the test bodies and the top's evaluation (stays at ``-O1``)
+   * - ``tb_decoder`` with its tests inlined, the file with the test bodies and the top's evaluation (was at ``-O1``)
      - 733 s CPU
      - 55 s CPU
 
 The Z = 256 build therefore compiles about 38 s of CPU longer than before. The Z = 16 build gains its two units outside a group at ``-O0`` and returns the two groups with such blocks to ``-O1``, and it was not timed as a whole. With the monitor's unit at ``-O1`` the Z = 256 binary ran ``defect_random`` in 83 s of CPU against 93 s, and ``flow_gaussian`` in 68 s against 77 s, with the same output, cycle counts included. Each pair ran at the same time on the shared machine.
 
-The ``tb_decoder`` build is small enough to need no groups. Its RTL is inlined into the top, so one file of 4.5 MB holds the test bodies (the main test's coroutine is 40,533 of its 42,821 lines) and also the top's evaluation functions, which run every cycle. The runner compiles a unit at ``-O0`` only when every function in it is a test body, so this file stays at ``-O1``. Its 733 s of CPU alone at ``-O1`` are nearly all of the build's compile, against 55 s at ``-O0``, With that file alone at ``-O0`` and the rest at ``-O1``, ``dec_random`` ran in 89 s of CPU against 84 s, with the same end time, the two run at the same time. The runner does not yet compile such a mixed unit at ``-O0``. The RTL's sequential logic is in a second file of 2.7 MB.
+The ``tb_decoder`` build is small enough to need no groups. Its tests were module tasks, which Verilator inlined into the main block, so one file of 4.5 MB held the test bodies (the main test's coroutine was 40,533 of its 42,821 lines) beside the top's evaluation functions, which run every cycle, and that file stayed at ``-O1``. Its 733 s of CPU alone at ``-O1`` were nearly all of the build's compile, against 55 s at ``-O0``. The tests and their helpers are now static tasks of the classes ``tests`` and ``mutant_tests``, which Verilator compiles once each in units of their own, and the runner compiles the units of such a class at ``-O0``. The build's C++ went from 10.8 MB to 8.8 MB. Compiled alone, the largest unit of the tests (1.6 MB) took 29 s of CPU at ``-O0``, and the top's evaluation, now 2.6 MB in the file of the testbench module, 17 s at ``-O1``. The slot memory class of the testbench package (0.8 MB) is now the longest unit at 69 s of CPU, and it keeps ``-O1`` because it serves the decoder's ports every cycle. The whole compile, run again by make on one job in a copy of each build folder, took 274 s of CPU against 898 s.
+
+With the tests in classes, every decoder test prints the same lines as before in both simulators, apart from the line of ``$finish`` and the run times, and the 17 Verilator runs took 481 s of CPU against 535 s. Their coverage data holds the same 448 points of the RTL, and the same 352 are hit in the data of the 17 runs together. Three runs each miss one point of the LLR mapper's table select that they hit before (``dec_throughput``, ``dec_miscorrection``, ``dec_reset_random_init``). Verilator draws its random initial values in the order of the model's variables, which the new structure changed. With every initial value zero (``+verilator+rand+reset+0``), the two builds hit the same points in ``dec_throughput`` and ``dec_miscorrection``, so we take these points to be reached from the random state before reset.
 
 We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
