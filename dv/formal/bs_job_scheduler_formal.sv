@@ -364,4 +364,137 @@ module bs_job_scheduler_formal
     end
   end
 
+  // INDUCTION LEMMAS
+  // The ownership group is proved by k-induction. These invariants tie the request register, the
+  // queues and the order matrices to the slot table and to the trackers above.
+  logic [NUM_SLOTS-1:0] in_sense_held;
+  logic [NUM_SLOTS-1:0] in_learn_wait;
+  logic [NUM_SLOTS-1:0] in_learning;
+  logic                 request_held;
+  logic [   SLOT_W-1:0] ready_entry   [NUM_SLOTS];  // by position from the head
+  logic [   SLOT_W-1:0] cpl_entry     [NUM_SLOTS];
+
+  assign request_held = u_scheduler.req_valid_q || u_scheduler.req_accept_q;
+
+  always_comb begin
+    for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      in_sense_held[index] = (slot[index].state == SLOT_SENSE_HELD);
+      in_learn_wait[index] = (slot[index].state == SLOT_LEARN_WAIT);
+      in_learning[index] = (slot[index].state == SLOT_LEARNING);
+      ready_entry[index] = u_scheduler.u_ready_order.entries[
+          (32'(u_scheduler.u_ready_order.read_ptr_q) + index) % NUM_SLOTS];
+      cpl_entry[index] = u_scheduler.u_cpl_order.entries[
+          (32'(u_scheduler.u_cpl_order.read_ptr_q) + index) % NUM_SLOTS];
+    end
+  end
+
+  always_comb begin
+    // The first cycle after a reset holds the reset values.
+    if (rst_n && !out_of_reset_q && GROUP == 0) begin
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        assert (slot[index].state == SLOT_FREE && slot[index].gen == '0 && last_gen_q[index] == '0);
+      end
+      assert (!request_held && armed_q == '0 && decoding_q == '0 && draining_q == '0);
+      assert (learn_owed_q == '0 && !learn_running_q && ended_q == '0);
+      assert (u_scheduler.u_ready_order.level_q == '0 && u_scheduler.u_cpl_order.level_q == '0);
+      assert (u_scheduler.u_ready_order.read_ptr_q == '0 &&
+              u_scheduler.u_ready_order.write_ptr_q == '0);
+      assert (u_scheduler.u_cpl_order.read_ptr_q == '0 && u_scheduler.u_cpl_order.write_ptr_q == '0);
+      assert (u_scheduler.u_drain_order.pending_q == '0 &&
+              u_scheduler.u_learn_order.pending_q == '0);
+    end
+
+    if (checking && GROUP == 0) begin
+      // request register
+      assert (!(u_scheduler.req_valid_q && u_scheduler.req_accept_q));
+      assert (!request_held || 32'(u_scheduler.req_slot_q) < NUM_SLOTS);
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        assert (in_sense_held[index] == (request_held && u_scheduler.req_slot_q == SLOT_W'(index)));
+        assert (slot[index].gen == GEN_W'(last_gen_q[index] +
+                                          (u_scheduler.req_valid_q &&
+                                           u_scheduler.req_slot_q == SLOT_W'(index))));
+        assert (!(request_held && u_scheduler.req_slot_q == SLOT_W'(index)) ||
+                u_scheduler.req_gen_q == slot[index].gen);
+      end
+
+      // ready queue
+      assert (32'(u_scheduler.u_ready_order.read_ptr_q) < NUM_SLOTS);
+      assert (32'(u_scheduler.u_ready_order.write_ptr_q) ==
+              (32'(u_scheduler.u_ready_order.read_ptr_q) +
+               32'(u_scheduler.u_ready_order.level_q)) % NUM_SLOTS);
+      for (int unsigned position = 0; position < NUM_SLOTS; position++) begin
+        if (position < 32'(u_scheduler.u_ready_order.level_q)) begin
+          assert (32'(ready_entry[position]) < NUM_SLOTS && in_ready[ready_entry[position]]);
+          for (int unsigned other = 0; other < position; other++) begin
+            assert (ready_entry[other] != ready_entry[position]);
+          end
+        end
+      end
+
+      // completion queue, in the order of the packet ranks
+      assert (ended_q == in_after_packet);
+      assert (32'(u_scheduler.u_cpl_order.read_ptr_q) < NUM_SLOTS);
+      assert (32'(u_scheduler.u_cpl_order.write_ptr_q) ==
+              (32'(u_scheduler.u_cpl_order.read_ptr_q) +
+               32'(u_scheduler.u_cpl_order.level_q)) % NUM_SLOTS);
+      for (int unsigned position = 0; position < NUM_SLOTS; position++) begin
+        if (position < 32'(u_scheduler.u_cpl_order.level_q)) begin
+          assert (32'(cpl_entry[position]) < NUM_SLOTS && in_after_packet[cpl_entry[position]]);
+          assert (32'(end_rank_q[cpl_entry[position]]) == position);
+          for (int unsigned other = 0; other < position; other++) begin
+            assert (cpl_entry[other] != cpl_entry[position]);
+          end
+        end
+      end
+
+      // order matrices of the formatter and the learner
+      assert (u_scheduler.u_learn_order.pending_q == in_learn_wait);
+      for (int unsigned row = 0; row < NUM_SLOTS; row++) begin
+        for (int unsigned column = 0; column < NUM_SLOTS; column++) begin
+          if (row != column && in_drain_wait[row] && in_drain_wait[column]) begin
+            assert (u_scheduler.u_drain_order.older_q[row][column] !=
+                    u_scheduler.u_drain_order.older_q[column][row]);
+          end
+          if (row != column && in_learn_wait[row] && in_learn_wait[column]) begin
+            assert (u_scheduler.u_learn_order.older_q[row][column] !=
+                    u_scheduler.u_learn_order.older_q[column][row]);
+          end
+          for (int unsigned third = 0; third < NUM_SLOTS; third++) begin
+            if (row != column && column != third && row != third) begin
+              if (in_drain_wait[row] && in_drain_wait[column] && in_drain_wait[third] &&
+                  u_scheduler.u_drain_order.older_q[row][column] &&
+                  u_scheduler.u_drain_order.older_q[column][third]) begin
+                assert (u_scheduler.u_drain_order.older_q[row][third]);
+              end
+              if (in_learn_wait[row] && in_learn_wait[column] && in_learn_wait[third] &&
+                  u_scheduler.u_learn_order.older_q[row][column] &&
+                  u_scheduler.u_learn_order.older_q[column][third]) begin
+                assert (u_scheduler.u_learn_order.older_q[row][third]);
+              end
+            end
+          end
+        end
+      end
+
+      // defect requests
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        assert (in_use[index] || !slot[index].defect_due);
+      end
+
+      // learner hand-off
+      assert (learn_owed_q == in_learn_wait);
+      assert (learn_running_q == (in_learning != '0));
+      assert ($countones(in_learning) <= 1);
+      assert (!learn_running_q || (32'(learn_slot_q) < NUM_SLOTS && in_learning[learn_slot_q]));
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        assert (!in_draining[index] || drain_op_q[index] == slot[index].drain_op);
+        if (in_drain_wait[index] || in_draining[index]) begin
+          assert (slot[index].drain_op != DRAIN_CRC_CHECK || decode_ok_q[index]);
+          assert (slot[index].drain_op != DRAIN_SEND_DATA || (decode_ok_q[index] && crc_ok_q[index]));
+        end
+        assert (!in_learn_wait[index] || (decode_ok_q[index] && crc_ok_q[index]));
+      end
+    end
+  end
+
 endmodule

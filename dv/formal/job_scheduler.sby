@@ -5,12 +5,13 @@ order
 
 [options]
 ownership: mode prove
+ownership: depth 4
 lookup: mode prove
 order: mode bmc
 order: depth 20
 
 [engines]
-ownership: abc pdr
+ownership: smtbmc bitwuzla
 lookup: abc pdr
 order: smtbmc bitwuzla
 
