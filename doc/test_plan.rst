@@ -623,7 +623,7 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - passes
    * - receiver, decoder and formatter own a slot exactly while its state says so, one of each at a time, queues match the states, the learner starts only for an owed run after a successful decode whose CRC-32 passed, completions wait for the learner, no shared unit waits while a slot is ready for it
      - ``bs_job_scheduler``, 3 slots, keys, tags and iteration counts held at zero
-     - full, pdr
+     - full, k-induction at depth 4 with lemmas
      - ``armed_matches_table``, ``decoding_matches_table``, ``draining_matches_table``, ``arm_only_when_idle``, ``generation_steps``, ``one_decode_per_slot``, ``one_drain_per_slot``, ``dispatch_of_ready_slot``, ``drain_of_waiting_slot``, ``ready_queue_matches``, ``completion_queue_matches``, ``drain_requests_match``, ``live_only_in_use``, ``learn_start_owed``, ``learn_start_after_success``, ``learn_one_run``, ``learn_before_completion``, ``decoder_never_waits``, ``formatter_never_waits``, ``completion_offered``
      - passes
    * - no second lookup of a slot while one is outstanding
@@ -759,10 +759,12 @@ For the four faults in the lists and the selection, the proof itself failed its 
 
 The bound on the scheduler's mask result (specification, section Cache) is proved only in its expander part. The header count of at most 64 slots is assumed, because a line the expander reads has passed the fill's checks or holds the learner's entry. A first run of the ``mask_expander`` harness with abc pdr and no lemmas had not decided after about 4 minutes and was stopped. The second, with the lemmas above and k-induction, passes. The cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it, has no formal proof. A run from reset cannot reach 3 x 231 cycles, and no inductive harness of the tag stage's serving order was written. The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat), leaves out the cycles in which the expander's line read is refused, and allows 231 cycles for each expansion of a slot whose lookup became a waiting owner after the one timed. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The cache proofs are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
+The scheduler's ownership group is proved by k-induction at depth 4. Its harness asserts, in the same group, the lemmas that make the properties inductive: the reset values in the first cycle after a reset, the request register against the slot in its sense-held state and against the generation trackers, the ready and completion queues entry by entry against the slot states and the packet ranks, the order matrices of the formatter and the learner as a strict order among pending slots, no defect request due in a free slot, and the learner hand-off trackers against the slot states. The lemmas include the order task's ``completion_of_packet``, which is therefore proved in full, while the order task itself stays bounded. The earlier pdr form took 1,009 s in the last CI, and the present form passes in 10 s. The dispatch fault of the table above still fails the proof, as does a request whose generation is not advanced, and a bounded run of the harness finds the two faults at cycle 10 and cycle 4. A cover run of the harness reaches a learner start, a completion taken with two packets ended and a dispatch with two slots queued.
+
 Running the tests in CI
 -----------------------
 
-CI runs two sides at once. The foreground runs ``make test``, ``make coverage``, ``make mutants`` and ``make mutants-equiv`` with every job. The background runs ``make lint``, ``make elab`` and ``make formal`` with a quarter of the jobs (at least one), because they need nothing from the tests and the scheduler's ownership proof holds one core for over ten minutes. On fewer than four cores the background starts only when ``make test`` has ended, so that the Verilator builds are not slowed by the proof, and it then runs beside coverage and the mutants. The background log is printed after the foreground's.
+CI runs two sides at once. The foreground runs ``make test``, ``make coverage``, ``make mutants`` and ``make mutants-equiv`` with every job. The background runs ``make lint``, ``make elab`` and ``make formal`` with a quarter of the jobs (at least one), because they need nothing from the tests. On fewer than four cores the background starts only when ``make test`` has ended, so that the Verilator builds are not slowed by the proofs, and it then runs beside coverage and the mutants. The background log is printed after the foreground's.
 
 ``make test`` takes its work from one pool of ``JOBS`` jobs. A Verilator build is Verilated on one job, and its C++ is then compiled by make on a jobserver that the test runner shares with the runs, so ``make test`` never runs more than ``JOBS`` processes at once. The Verilator builds run one at a time, the largest testbench first, and no run starts while a build compiles, so each compile gets every job that it can use and each build keeps its own ``BUILD_TIMEOUT`` on two cores as on eight. Beside the builds go the first simulator run of each testbench, which fills its build cache, then the other runs, those of the largest testbenches first. The runner prints each build's Verilation and compile times on its ``BUILD`` line.
 
@@ -784,9 +786,9 @@ A CPU figure below is the user and system time of the processes, which we give w
    * - ``make test`` on 8 cores
      - 22 min wall, about 150 min CPU
      - CI
-   * - ``job_scheduler-ownership`` (abc pdr, one core)
-     - about 12 min
-     - ``make formal``
+   * - ``job_scheduler-ownership`` (k-induction at depth 4)
+     - 10 s wall, 8 s CPU (1,009 s in the last CI with pdr)
+     - ``make formal``, the proof's own result target
    * - the five proofs of the learner's scan, lists and selection, summed
      - 89 s wall, 48 s of process time by sby's count
      - ``make formal JOBS=2``
@@ -845,12 +847,12 @@ The ``tb_decoder`` build is small enough to need no groups. Its tests were modul
 
 With the tests in classes, every decoder test prints the same lines as before in both simulators, apart from the line of ``$finish`` and the run times, and the 17 Verilator runs took 481 s of CPU against 535 s. Their coverage data holds the same 448 points of the RTL, and the same 352 are hit in the data of the 17 runs together. Three runs each miss one point of the LLR mapper's table select that they hit before (``dec_throughput``, ``dec_miscorrection``, ``dec_reset_random_init``). Verilator draws its random initial values in the order of the model's variables, which the new structure changed. With every initial value zero (``+verilator+rand+reset+0``), the two builds hit the same points in ``dec_throughput`` and ``dec_miscorrection``, so we take these points to be reached from the random state before reset.
 
-We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains are the background side (lint, then the ownership proof, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
+We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, at most 32 for the mutants and their proofs, of which the mutants take 11, and 2 for lint and elaboration, the total is about 135 CPU minutes. The longest chains were the background side (lint, then the ownership proof in its pdr form, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
 - On 8 cores the estimate is about 20 minutes.
 - On 2 cores it is about 70 minutes. A ``.ci/run`` limited to 2 cores, with the background's one job beside the builds, took 875 s for the Z = 256 build (51 s of Verilation, 823 s of compile), more than half of its 30-minute ``BUILD_TIMEOUT``. The background now waits for ``make test`` there, so each build has both cores to itself.
 
-The figures of the old ``make test`` and of the ownership proof come from the last CI run that ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. Neither estimate has been checked by a CI run with the present builds.
+The figures of the old ``make test`` and of the ownership proof's pdr form come from the last CI run that ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. Neither estimate has been checked by a CI run with the present builds.
 
 Targets
 -------
