@@ -105,6 +105,14 @@ module bs_tb_order_monitor
       entry.serial = model.jobs[i].serial;
       entry.writes = model.jobs[i].learn_result.write;
       entry.responded = 1'b0;
+      // A completion waits behind the learner's run of a job whose packet ended first, so its
+      // slot is not free until that run has ended, whenever its own packet ended.
+      foreach (finished_q[j]) begin
+        bs_ref_job ahead = model.jobs[finished_q[j].serial];
+        if (ahead.learn && ahead.status == STATUS_OK && ahead.reads >= 2 &&
+            model.jobs[i].slot >= 0 && model.jobs[i].slot < NUM_SLOTS)
+          model.slot_free_known[model.jobs[i].slot] = 1'b0;
+      end
       finished_q.push_back(entry);
     end
   endfunction
