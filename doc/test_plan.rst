@@ -267,6 +267,12 @@ Top-level tests
      - a truncated, an overrun and a timed-out read at each step, the mask step as the first, and an all-ones read at the 2-bit and 3-bit steps, whose CRC-32 fails there and again in the masked decode
    * - ``defect_bad_after_pass``
      - a corrupted entry answered at a sweep of fill latencies around a 3-bit decode that passes, on both sides of the status beat
+   * - ``stress_mix``, ``stress_mix_s2``
+     - what a controller does at once, in three phases of random traffic between changes of the locked registers (iteration limits, offset, early termination, learner settings, erased threshold, timeout, reset or random LLR tables). Jobs of every page type run from any first to any last step, with and without learning, on eleven codewords whose entries fill two cache sets past their four ways, two of the keys sharing one entry. The entries are promoted, partly promoted, absent, corrupted in DRAM, answered with SLVERR on reads or answered with SLVERR on writes, and every page has stuck cells. Erased pages, sense faults, backpressure on every port and a completion queue left full for a while come with them. Alongside, DRAM reads are held for 1,000 to 10,000 cycles and released, and a flipped bit or SLVERR is placed on one beat of the first fill of an entry no read has touched, its last beat held until the job's lookup or the learner has joined it. Registers and statistics are read every 300 to 3,000 cycles and checked against the model's registers and its bounds. Every job must complete once with the model's completion and data, every entry in DRAM must end as the model's table, the block must go idle with the statistics matching, and each run must see a masked decode, a learner write-back, two fault episodes and a hold. The model decides a lookup on the table as it stands at the request, so a job whose lookup could meet another job's learner write of the same entry, or whose learner write could meet another job's lookup, is sent without its lookup and learn enable
+   * - ``stress_reset``, ``stress_reset_s2``
+     - the traffic of ``stress_mix`` cut by two resets, one at a random point and one while a learner write-back is on the DRAM port when one comes within 200,000 cycles, with old sense packets and the rest of abandoned DRAM reads delivered after it. After each reset the table settings are loaded again, some entries are corrupted in DRAM, which no cached line can then hide, and the traffic goes on with the same codewords
+   * - ``stress_learn``, ``stress_learn_s2``
+     - the traffic of ``stress_mix`` with more than half of the jobs learning, so that learning jobs of one codeword can be in flight together and meet mask jobs on the other entries of the two sets
 
 Reduced-size builds
 ~~~~~~~~~~~~~~~~~~~
