@@ -205,9 +205,26 @@ class stress_ops;
     return stress_keys[found[$urandom_range(found.size()-1)]];
   endfunction
 
+  // Each burst of traffic opens with a mask job and a learning job on promoted entries, at
+  // error rates they can fix, so that every run has a masked decode and a learner write-back.
+  static task automatic anchor_jobs();
+    stress_key_t item = promoted_key();
+    int          index;
+    if (entry_free(item.address, 1'b1, 1'b0)) begin
+      flash.set_page(item.key, item.source, RBER_SOFT2, 20000);
+      submit(item.key, PAGE_UPPER, STEP_MASK, STEP_MASK, 1'b0, index);
+    end
+    item = promoted_key();
+    if (entry_free(item.address, 1'b0, 1'b1)) begin
+      flash.set_page(item.key, item.source, RBER_SOFT2, 20000);
+      submit(item.key, PAGE_LOWER, STEP_HARD, STEP_SOFT3, 1'b1, index);
+    end
+  endtask
+
   static task automatic traffic(input int unsigned count);
     int unsigned rates[5] = '{RBER_CLEAN, RBER_HARD, RBER_SOFT2, RBER_SOFT3, RBER_LOST};
     int unsigned weights[5] = '{10, 40, 30, 18, 2};
+    anchor_jobs();
     for (int n = 0; n < int'(count); n++) begin
       int unsigned pick = $urandom_range(99);
       int unsigned draw = $urandom_range(99);
@@ -554,6 +571,7 @@ class stress_ops;
     int unsigned sense_errors;
     int unsigned uncorrectable;
     stop_threads();
+    for (int flavor = 0; stress_episodes.size() < 2 && flavor < 8; flavor++) episode(flavor % 4);
     wait_idle(STRESS_IDLE_LIMIT);
     check_stats();
     foreach (stress_keys[i]) learn_expect_dram(stress_keys[i].key);
