@@ -906,6 +906,7 @@ module tb_top;
   `include "tests_joins.svh"
   `include "tests_rebuild.svh"
   `include "tests_mask_wait.svh"
+  `include "tests_stress.svh"
 `endif
 
   // TEST DISPATCH
