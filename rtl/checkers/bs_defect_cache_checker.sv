@@ -117,11 +117,12 @@ module bs_defect_cache_checker
     input logic [         NUM_CLIENTS-1:0]          write_owner       // live write-back owner
 );
 
-  // Handshake rules take reset from the sampled values as well as from disable iff, which sees the
-  // current value. On the last edge of a reset the sampled rst_n is low while a release in the same
-  // time step has already raised the current one, so an attempt there is not disabled. The sampled
-  // rst_n in the antecedent keeps such an edge from starting an attempt, and in the consequent it
-  // excuses a drop or a change at the first edge of a reset.
+  // Rules that span cycles take reset from the sampled values as well as from disable iff, which
+  // sees the current value. On the last edge of a reset the sampled rst_n is low while a release in
+  // the same time step has already raised the current one, so an attempt there is not disabled. The
+  // sampled rst_n in the antecedent keeps such an edge from starting an attempt, and in the
+  // consequent it excuses a drop or a change at the first edge of a reset. A rule that compares
+  // with the previous cycle also needs that cycle out of reset.
 
   // RESET
   no_transfer_in_reset :
@@ -547,7 +548,7 @@ module bs_defect_cache_checker
 
     rebuild_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-        line_rebuild[line] && !(commit_done && hold_line == LINE_W'(line)) |=>
+        rst_n && line_rebuild[line] && !(commit_done && hold_line == LINE_W'(line)) |=>
         !rst_n || line_rebuild[line])
     else $error("rebuild line %0d left before its write response", line);
   end
@@ -579,7 +580,11 @@ module bs_defect_cache_checker
 
   // The tag stage matches a re-read against the held address as it stood a cycle earlier.
   refill_address_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_refill |-> $stable(hold_addr))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && alloc_refill |-> $past(
+      rst_n
+  ) && $stable(
+      hold_addr
+  ))
   else $error("held address changed in the cycle before its re-read");
 
   error_response_room :
@@ -607,10 +612,10 @@ module bs_defect_cache_checker
 
     failed_owner_reread :
     assert property (@(posedge clk) disable iff (!rst_n)
-        commit_done && commit_error && write_owner[client] |=>
-        join_valid[client] && !join_write[client] && !join_ready[client] &&
+        rst_n && commit_done && commit_error && write_owner[client] |=> !rst_n ||
+        (join_valid[client] && !join_write[client] && !join_ready[client] &&
         mshr_valid[join_mshr[client]] && mshr_addr[join_mshr[client]] == owner_addr &&
-        line_filling[join_line[client]])
+        line_filling[join_line[client]]))
     else $error("owner %0d of a failed write-back not moved to a re-read", client);
 
     commit_after_owner :
