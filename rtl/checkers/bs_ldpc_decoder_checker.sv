@@ -6,8 +6,6 @@ module bs_ldpc_decoder_checker
     input logic                    clk,
     input logic                    rst_n,
     // DISPATCH
-    // The sampled rst_n keeps the last edge of a reset from starting an attempt. Disable iff sees the
-    // current rst_n, which a release in the same time step has already raised.
     input logic                    start_valid,
     input logic                    start_ready,
     input logic       [SLOT_W-1:0] start_slot,
@@ -63,6 +61,10 @@ module bs_ldpc_decoder_checker
   localparam int unsigned WINDOW = NUM_LAYERS;
   localparam int unsigned COUNT_W = 16;
 
+  // Rules that span cycles take the sampled rst_n in their antecedent, so that the last edge of a
+  // reset starts no attempt. Disable iff sees the current rst_n, which a release in the same time
+  // step has already raised.
+
   // DISPATCH
   start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -76,7 +78,7 @@ module bs_ldpc_decoder_checker
   else $error("decoder dispatch with an iteration limit of zero");
 
   done_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |=> !done_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && done_valid |=> !done_valid)
   else $error("decoder done held for more than one cycle");
 
   // SCOREBOARD
@@ -238,7 +240,7 @@ module bs_ldpc_decoder_checker
 
   limit_pass_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-      limit_pass_end |-> ##2 done_valid && done_slot == $past(
+      rst_n && limit_pass_end |-> ##2 done_valid && done_slot == $past(
       finish_slot, 2
   ))
   else $error("no done two cycles after the limit pass of slot %0d", $past(finish_slot, 2));
