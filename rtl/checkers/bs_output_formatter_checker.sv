@@ -100,7 +100,7 @@ module bs_output_formatter_checker
 
   command_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      waiting_q |-> cmd_valid && {cmd_op, cmd_slot} == waiting_command_q)
+      waiting_q |-> !rst_n || (cmd_valid && {cmd_op, cmd_slot} == waiting_command_q))
   else $error("drain command changed before it was taken");
 
   command_slot_in_range :
@@ -112,8 +112,11 @@ module bs_output_formatter_checker
       rst_n && m_tvalid && m_tready && m_tlast |=> done_valid)
   else $error("status beat sent without a done");
 
+  // A done answers a command taken after any reset, so the cycle before it is out of reset too.
   done_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) done_valid |-> $past(!cmd_ready))
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && done_valid |-> $past(
+      rst_n && !cmd_ready
+  ))
   else $error("drain done without a command");
 
   // SLOT PORT
