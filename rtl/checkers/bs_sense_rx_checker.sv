@@ -57,9 +57,11 @@ module bs_sense_rx_checker
     stalled_beat_q <= {s_tdata, s_tlast, s_tid};
   end
 
+  // Reset low in the sampled cycle excuses the change, because disable iff sees the current reset,
+  // which a testbench may release in the same time step.
   source_holds_beat :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stalled_q |-> s_tvalid && {s_tdata, s_tlast, s_tid} == stalled_beat_q)
+      stalled_q |-> !rst_n || (s_tvalid && {s_tdata, s_tlast, s_tid} == stalled_beat_q))
   else $error("sense source changed a stalled beat");
 
   // DROPPED BEATS NEVER STALL
