@@ -273,8 +273,10 @@ module bs_job_scheduler_checker
   // SENSE REQUEST REGISTER
   // Exactly one slot is held from the load of its request to the cycle after its acceptance, so
   // a request is neither lost nor sent twice.
+
+  // Reset clears the record, so an acceptance in the last cycle of a reset is not recorded.
   accept_recorded :
-  assert property (req_accepted == $past(req_valid && req_ready))
+  assert property (req_accepted == $past(rst_n && req_valid && req_ready))
   else $error("acceptance record disagrees with the sense handshake");
 
   request_gap_after_accept :
