@@ -21,7 +21,6 @@ Verification weaknesses
 - The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one.
 - ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
 - The matrix-write and defect-map rows of the interface note's table of requests that meet are not forced at the cycle, and a locked write meeting a job start is tested only as a locked write right after a submit.
-- ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
 - Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the synthesized Z = 16 netlist of the latest ``make pnr``, which is the one laid out, and on its routed netlist.
 - Mutant M021 is proved equivalent with a SymbiYosys miter by k-induction instead of eqy, and its control is refuted on the miter's internal assertion. The eqy proofs of M006 and M017 take the original's registers as unknown until they are first loaded.

@@ -3,6 +3,8 @@ Test plan
 
 Every test is self-checking and runs in the simulator and in Verilator on a fixed seed, from ``dv/tests.list`` through ``make test``. Expected values come from reference models written from the specification and the interface note by engineers who did not read the RTL. Bound checkers in ``rtl/checkers`` carry the assertions on handshakes, queues and invariants and are on in every run.
 
+A checker rule that spans cycles starts no attempt on an edge at which the sampled ``rst_n`` is low, and a reset that falls inside it either disables it or excuses it. Disable iff alone does not give this in the simulator, which evaluates it on the current ``rst_n``, so the last edge of a reset released in the same time step could start an attempt on values from before the reset. Verilator evaluates it on the sampled value. To show the difference we planted a one-cycle reset at a chosen cycle in copies of ``tb_cache`` and ``tb_decoder`` and ran them in the simulator. The earlier forms of ``rebuild_kept`` (cache checker) and ``limit_pass_done`` (decoder checker) fired after that reset and the present forms did not. The present forms still fired on a fault planted in a copy of the unit, a rebuild line dropped during its commit and a decoder done one cycle late.
+
 Testbenches
 -----------
 
