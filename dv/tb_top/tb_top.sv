@@ -905,6 +905,7 @@ module tb_top;
 `ifndef BS_GATE_LEVEL
   `include "tests_joins.svh"
   `include "tests_rebuild.svh"
+  `include "tests_meet.svh"
 `endif
 
   // TEST DISPATCH
