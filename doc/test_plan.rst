@@ -177,6 +177,16 @@ Top-level tests
      - the W1C clear of ``SENSE_ERROR`` swept across the end of a truncated read
    * - ``regs_meet_locked_idle``
      - a locked write swept across the end of ``STATUS.BUSY``, and a locked write right after a submit
+   * - ``meet_idle_matrix``
+     - a matrix window write and ``MATRIX_COMMIT`` swept across the cycle in which the last job leaves its slot, placed by the handshake of its held status beat, then a ``JOB_SUBMIT`` that is refused when the write or commit was taken and otherwise decodes on the unchanged matrix
+   * - ``meet_idle_locked``
+     - a write to each of the 20 locked registers swept across the same cycle, the register read back and a job after it whose outcome shows the value in force
+   * - ``meet_start``
+     - each locked register, a matrix window write and ``MATRIX_COMMIT`` back to back with a ``JOB_SUBMIT`` on either side, with the submitted job on the configuration the transfer left, and each swept across the take of a queued job into the slot that a held status beat frees
+   * - ``meet_check``
+     - a ``JOB_SUBMIT`` after a matrix write and before its commit, then ``JOB_SUBMIT``, a matrix window write and ``MATRIX_COMMIT`` swept across the cycle in which a passing check ends, placed from the commit's last cycle
+   * - ``meet_push_pop``
+     - ``CPL_POP`` swept across a completion push placed by its status beat, with one entry queued and with none, so that the push falls in the pop's last cycle, and ``CPL_LEVEL``, ``CPL_HEAD`` and ``JOBS_DONE`` after each
    * - ``learn_promote``
      - cells stuck against the data, promoted after ``LEARN_CFG.PROMOTE`` retried jobs of one page (at 3 and at 5), and the next read of the page fails its 3-bit decode and decodes masked
    * - ``learn_matching``
