@@ -20,7 +20,7 @@ Verification weaknesses
 - ``DEFECT_HITS`` is checked exactly only where jobs run alone (``defect_hit``, ``flow_stats_saturate``, ``defect_fill_end_lookup``) and within bounds elsewhere, because hit and miss counts depend on cache timing.
 - The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one.
 - ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.
-- The defect-map rows of the interface note's table of requests that meet are not forced at the cycle. The matrix-write, locked-write and ``CPL_POP`` rows are, in ``meet_idle_matrix``, ``meet_idle_locked``, ``meet_start``, ``meet_check`` and ``meet_push_pop``, where a transfer is judged one cycle before, in and one cycle after the cycle in which the last job leaves its slot, a queued job is taken, a completion is pushed or a matrix check ends. These events lie behind the ports, so each is placed by a sweep of reads against a status beat or an APB transfer, and its cycle rests on the note's rule that a read judged in the event's cycle shows the old state. A transfer cannot be judged within one cycle of a ``JOB_SUBMIT``'s last cycle on one APB port, and the nearest are judged 4 cycles before it and 2 after it.
+- The defect-map rows of the interface note's table of requests that meet are not forced at the cycle. The matrix-write, locked-write and ``CPL_POP`` rows are, in ``meet_idle_matrix``, ``meet_idle_locked``, ``meet_submit``, ``meet_take``, ``meet_check`` and ``meet_push_pop``, where a transfer is judged one cycle before, in and one cycle after the cycle in which the last job leaves its slot, a queued job is taken, a completion is pushed or a matrix check ends. These events lie behind the ports, so each is placed by a sweep of reads against a status beat or an APB transfer, and its cycle rests on the note's rule that a read judged in the event's cycle shows the old state. A transfer cannot be judged within one cycle of a ``JOB_SUBMIT``'s last cycle on one APB port, and the nearest are judged 4 cycles before it and 2 after it.
 - ``|=>`` assertions other than the handshake rules, for example ``failed_owner_reread`` in the cache checker and the decoder checker's ``done_valid`` rule, can still start a check on the last edge of a one-cycle reset, with values sampled before it.
 - The cache testbench and its model, and the learner testbench and its model, were written by each unit's designer. The top-level models were written apart from the RTL but from the same specification text.
 - Gate-level runs (``make gate-sim``) bind no checker and no cover point, and the order monitor sees the inner links idle. The probes of the cache's lookup port and of the scheduler's slot table, and ``defect_stale_on_port``, which needs them, are left out of a netlist build. ``make gate-sim`` passed on the synthesized Z = 16 netlist of the latest ``make pnr``, which is the one laid out, and on its routed netlist.

@@ -181,8 +181,10 @@ Top-level tests
      - a matrix window write and ``MATRIX_COMMIT`` swept across the cycle in which the last job leaves its slot, placed by the handshake of its held status beat, then a ``JOB_SUBMIT`` that is refused when the write or commit was taken and otherwise decodes on the unchanged matrix
    * - ``meet_idle_locked``
      - a write to each of the 20 locked registers swept across the same cycle, the register read back and a job after it whose outcome shows the value in force
-   * - ``meet_start``
-     - each locked register, a matrix window write and ``MATRIX_COMMIT`` back to back with a ``JOB_SUBMIT`` on either side, with the submitted job on the configuration the transfer left, and each swept across the take of a queued job into the slot that a held status beat frees
+   * - ``meet_submit``
+     - each locked register, a matrix window write and ``MATRIX_COMMIT`` back to back with a ``JOB_SUBMIT`` on either side, with no idle cycle and with one, and the submitted job on the configuration the transfer left
+   * - ``meet_take``
+     - the same transfers swept across the take of a queued job into the slot that a held status beat frees, every one refused
    * - ``meet_check``
      - a ``JOB_SUBMIT`` after a matrix write and before its commit, then ``JOB_SUBMIT``, a matrix window write and ``MATRIX_COMMIT`` swept across the cycle in which a passing check ends, placed from the commit's last cycle
    * - ``meet_push_pop``

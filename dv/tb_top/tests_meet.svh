@@ -290,8 +290,8 @@ class meet_trial;
     settle();
   endtask
 
-  // Offsets of a sweep whose judging cycles run from the event less before to the event plus
-  // after, given the judging cycle of offset zero.
+  // Offsets of a sweep judged from lead cycles before the event to after cycles after it, given
+  // the judging cycle of offset zero.
   static function automatic void window(input longint at, input longint zero, input int lead,
                                         input int after, output int offsets[$]);
     offsets.delete();
@@ -300,8 +300,8 @@ class meet_trial;
   endfunction
 endclass
 
-// Notes the outcome of a read against the calibration and checks that every trial of the
-// sweep keeps the same distance between its start and its judging cycle.
+// Every trial of a sweep must keep the distance between its start and its judging cycle that the
+// first trial set.
 function automatic void meet_note_offset(ref longint zero, input int offset, input longint relative,
                                          input string what);
   if (zero == longint'(32'h7FFF_FFFF)) zero = relative - offset;
@@ -344,7 +344,6 @@ task automatic meet_start();
   meet_begin();
   if (read_matrix_file(matrix_path, meet_image) <= 0) tb_error({"cannot read ", matrix_path});
   meet_entry = $urandom_range(meet_image.size() - 1);
-  flash.ack_delay_max = 0;
 endtask
 
 // Leaves the block idle and compares the statistics and interrupt status with the model.
@@ -492,16 +491,17 @@ endtask
 // nearest are the transfer ending right before the submit's setup phase and the one starting
 // right after its last cycle. Across the cycle in which a queued job enters a slot every such
 // transfer is refused, since the block is busy on both sides.
-task automatic test_meet_start();
-  meet_target_t targets[$];
-  longint       at;
-  longint       zero;
-  int           offsets[$];
-  longint       nearest[2];
-  meet_start();
+function automatic void meet_start_targets(output meet_target_t targets[$]);
   meet_locked_targets(targets);
   targets.push_back(meet_target(ADDR_MATRIX + 16'(4 * meet_entry), 0, 0));
   targets.push_back(meet_target(ADDR_MATRIX_COMMIT, 0, 0));
+endfunction
+
+task automatic test_meet_submit();
+  meet_target_t targets[$];
+  longint       nearest[2];
+  meet_start();
+  meet_start_targets(targets);
   nearest = '{-1000, 1000};
 
   // back to back with the submit
@@ -554,8 +554,22 @@ task automatic test_meet_start();
   end
   $display("meet: transfers judged %0d and %0d cycles from the submit's last cycle", nearest[0],
            nearest[1]);
+  if (nearest[0] != -4 || nearest[1] != 2)
+    tb_error($sformatf(
+             "back to back with a submit, transfers judged at %0d and %0d, not -4 and 2",
+             nearest[0],
+             nearest[1]
+             ));
+  meet_finish();
+endtask
 
-  // across the take of a queued job
+task automatic test_meet_take();
+  meet_target_t targets[$];
+  longint       at;
+  longint       zero;
+  int           offsets[$];
+  meet_start();
+  meet_start_targets(targets);
   meet_calibrate(MEET_TAKE, -4, 8, at, zero);
   foreach (targets[index]) begin
     int unsigned  hits[3] = '{default: 0};
@@ -731,6 +745,7 @@ endtask
 
 `BS_TEST("meet_idle_matrix", test_meet_idle_matrix)
 `BS_TEST("meet_idle_locked", test_meet_idle_locked)
-`BS_TEST("meet_start", test_meet_start)
+`BS_TEST("meet_submit", test_meet_submit)
+`BS_TEST("meet_take", test_meet_take)
 `BS_TEST("meet_check", test_meet_check)
 `BS_TEST("meet_push_pop", test_meet_push_pop)
