@@ -907,6 +907,7 @@ module tb_top;
   `include "tests_rebuild.svh"
   `include "tests_mask_wait.svh"
   `include "tests_stress.svh"
+  `include "tests_meet.svh"
 `endif
 
   // TEST DISPATCH
