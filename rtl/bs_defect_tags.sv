@@ -405,17 +405,64 @@ module bs_defect_tags
     end
   end
 
+  // READY ORDER
+  // A slot's record rises to ready at the end of its fill or on the OKAY of its write-back.
+  // older_q[first][second] is kept for first < second only and is set when the record of slot
+  // first became ready before that of slot second, the lower slot counting as older on a tie.
+  logic [NUM_SLOTS-1:0]                ready_rise;
+  logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
+
+  always_comb begin
+    for (int client = 0; client < NUM_SLOTS; client++) begin
+      ready_rise[client] = join_q[client] && !join_ready_q[client] &&
+          ((!join_write_q[client] && fill_done && join_mshr_q[client] == fill_done_mshr) ||
+           (join_write_q[client] && commit_done && !commit_error));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      older_q <= '0;
+    end else begin
+      for (int first = 0; first < NUM_SLOTS; first++) begin
+        for (int second = first + 1; second < NUM_SLOTS; second++) begin
+          if (ready_rise[first] || ready_rise[second]) begin
+            older_q[first][second] <= !ready_rise[first] || ready_rise[second];
+          end
+        end
+      end
+    end
+  end
+
   // WAITING LOOKUPS SERVED
+  // The oldest ready record of a slot goes to the expander.
+  logic [NUM_SLOTS-1:0]      slot_ready;
+  logic [NUM_SLOTS-1:0]      slot_oldest;
   logic                      expander_join;
   logic [SLOT_W-1:0]         expander_client;
   logic                      answer_join;
 
   always_comb begin
-    expander_join = 1'b0;
+    for (int client = 0; client < NUM_SLOTS; client++) begin
+      slot_ready[client] = join_waiting[client] && join_ready_q[client];
+    end
+
+    for (int client = 0; client < NUM_SLOTS; client++) begin
+      slot_oldest[client] = slot_ready[client];
+      for (int other = 0; other < NUM_SLOTS; other++) begin
+        if (other < client && slot_ready[other] && older_q[other][client]) begin
+          slot_oldest[client] = 1'b0;
+        end
+        if (other > client && slot_ready[other] && !older_q[client][other]) begin
+          slot_oldest[client] = 1'b0;
+        end
+      end
+    end
+
+    expander_join = |slot_ready;
     expander_client = '0;
-    for (int client = NUM_SLOTS - 1; client >= 0; client--) begin
-      if (join_waiting[client] && join_ready_q[client]) begin
-        expander_join = 1'b1;
+    for (int client = 0; client < NUM_SLOTS; client++) begin
+      if (slot_oldest[client]) begin
         expander_client = SLOT_W'(client);
       end
     end
