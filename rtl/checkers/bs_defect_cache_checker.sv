@@ -657,12 +657,9 @@ module bs_defect_cache_checker
 
   // MASK RESULT BOUND
   // A live fill owner gets its result within the bound, counted from the R handshake of the
-  // fill's last beat. A cycle in which the expander's line read is refused is not counted, and
-  // every expansion of a lookup that became a waiting owner after this one and starts ahead of it
-  // buys one expansion period.
+  // fill's last beat. A cycle in which the expander's line read is refused is not counted.
   localparam int MASK_RESULT_CYCLES = 717;
   localparam int FILL_END_CYCLES = 4;
-  localparam int EXPANSION_PERIOD = 231;
 
   logic [NUM_CLIENTS-1:0] owner_ready;  // a waiting lookup's transaction ends
   logic                   read_refused;
@@ -678,18 +675,14 @@ module bs_defect_cache_checker
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_mask_bound
-    logic                 timing_q;
-    logic [GEN_W-1:0]     gen_q;
-    int                   charged_q;
-    logic [NUM_SLOTS-1:0] later_q;  // slots that became waiting owners after this one
-    logic                 fill_owner;
-    logic                 served;
-    logic                 passed;
+    logic             timing_q;
+    logic [GEN_W-1:0] gen_q;
+    int               charged_q;
+    logic             fill_owner;
+    logic             served;
 
     assign fill_owner = owner_ready[slot] && !join_write[slot] && slot_live[slot];
     assign served = result_valid && result_tid.slot == SLOT_W'(slot);
-    assign passed = expander_start && start_tid.slot != SLOT_W'(slot) &&
-        later_q[start_tid.slot];
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -698,15 +691,12 @@ module bs_defect_cache_checker
         timing_q <= 1'b1;
         gen_q <= slot_gen[slot];
         charged_q <= FILL_END_CYCLES + 1;
-        later_q <= '0;
       end else if (timing_q) begin
         if (served || !slot_live[slot] || slot_gen[slot] != gen_q) begin
           timing_q <= 1'b0;
         end
-        charged_q <= charged_q + (read_refused ? 0 : 1) - (passed ? EXPANSION_PERIOD : 0);
-        later_q <= later_q | owner_ready[NUM_SLOTS-1:0];
-        if (expander_start) begin
-          later_q[start_tid.slot] <= owner_ready[start_tid.slot];
+        if (!read_refused) begin
+          charged_q <= charged_q + 1;
         end
       end
     end
