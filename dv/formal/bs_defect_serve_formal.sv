@@ -254,12 +254,36 @@ module bs_defect_serve_formal
     end
   end
 
+  // SERVING ORDER
+  // Lemma: the tag stage's order of ready records has no cycle, so one of them is the oldest.
+  logic [NUM_SLOTS-1:0] ready;
+
+  function automatic logic is_older(int unsigned first, int unsigned second);
+    return first < second ? u_tags.older_q[first][second] : !u_tags.older_q[second][first];
+  endfunction
+
+  always_comb begin
+    for (int client = 0; client < NUM_SLOTS; client++) begin
+      ready[client] = u_tags.join_waiting[client] && u_tags.join_ready_q[client];
+    end
+    if (rst_n && started_q) begin
+      for (int first = 0; first < NUM_SLOTS; first++) begin
+        for (int second = 0; second < NUM_SLOTS; second++) begin
+          for (int third = 0; third < NUM_SLOTS; third++) begin
+            if (first != second && second != third && third != first) begin
+              assert (!(ready[first] && ready[second] && ready[third] && is_older(first, second) &&
+                        is_older(second, third) && is_older(third, first)));
+            end
+          end
+        end
+      end
+    end
+  end
+
   // PROPERTIES
   // Mirrors mask_result_bound of bs_defect_cache_checker from the end of the fill. A lookup is
   // timed when its fill ends while the stage holds it live and its slot is live. A refused line
-  // read is not counted, and neither is an expansion of a later owner that goes first, from its
-  // start to its end. The checker takes 231 cycles off for such an expansion, never less than it
-  // lasts, so this count is never below the checker's.
+  // read is not counted, and every other cycle is.
   localparam int unsigned FILL_END_CYCLES = 4;
   localparam int unsigned EXPANSION_PERIOD = EXPAND_CYCLES + 1;
   localparam int unsigned MASK_RESULT_CYCLES = FILL_END_CYCLES + LOAD_CYCLES +
@@ -283,27 +307,20 @@ module bs_defect_serve_formal
   end
 
   for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_bound
-    logic                  timing_q;
-    logic [     GEN_W-1:0] gen_q;
-    logic [  CHARGE_W-1:0] charge_q;
-    logic [ NUM_SLOTS-1:0] later_q;  // slots that became waiting owners after this one
-    logic                  own_q;  // the expander runs this lookup
-    logic                  pass_run_q;  // the expander runs a later owner that went first
-    logic                  fill_owner;
-    logic                  live;
-    logic                  served;
-    logic                  passed;
-    logic                  uncounted;
-    tid_t                  own_tid;
+    logic                 timing_q;
+    logic [    GEN_W-1:0] gen_q;
+    logic [ CHARGE_W-1:0] charge_q;
+    logic                 own_q;  // the expander runs this lookup
+    logic                 fill_owner;
+    logic                 live;
+    logic                 served;
+    tid_t                 own_tid;
 
     assign own_tid = '{slot: SLOT_W'(slot), gen: gen_q};
     assign fill_owner = owner_ready[slot] && !u_tags.join_write_q[slot] &&
         u_tags.join_waiting[slot] && is_live(u_tags.join_tid_q[slot], slot_live, slot_gen);
     assign live = slot_live[slot] && slot_gen[slot] == gen_q;
     assign served = result_valid && result_tid.slot == SLOT_W'(slot);
-    assign passed = expander_start && expander_tid.slot != SLOT_W'(slot) &&
-        later_q[expander_tid.slot];
-    assign uncounted = refused || passed || (busy_q && pass_run_q);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -312,23 +329,16 @@ module bs_defect_serve_formal
         timing_q <= 1'b1;
         gen_q <= u_tags.join_tid_q[slot].gen;
         charge_q <= CHARGE_W'(FILL_END_CYCLES + 1);
-        later_q <= '0;
         own_q <= 1'b0;
-        pass_run_q <= 1'b0;
       end else if (timing_q) begin
         if (served || !live) begin
           timing_q <= 1'b0;
         end
-        if (!uncounted && charge_q != '1) begin
+        if (!refused && charge_q != '1) begin
           charge_q <= charge_q + 1'b1;
         end
-        later_q <= later_q | owner_ready[NUM_SLOTS-1:0];
-        if (expander_start) begin
-          later_q[expander_tid.slot] <= owner_ready[expander_tid.slot];
-          pass_run_q <= passed;
-          if (expander_tid == own_tid) begin
-            own_q <= 1'b1;
-          end
+        if (expander_start && expander_tid == own_tid) begin
+          own_q <= 1'b1;
         end
       end
     end
@@ -339,12 +349,12 @@ module bs_defect_serve_formal
 
     always_comb begin
       ahead = 0;
-      for (int client = 0; client < slot; client++) begin
-        if (u_tags.join_waiting[client] && u_tags.join_ready_q[client] && !later_q[client]) begin
+      for (int client = 0; client < NUM_SLOTS; client++) begin
+        if (client != slot && ready[client] && is_older(client, slot)) begin
           ahead = ahead + 1;
         end
       end
-      run_left = !busy_q || pass_run_q ? 0 : dropped_q ? LOAD_CYCLES + 1 - 32'(elapsed_q) :
+      run_left = !busy_q ? 0 : dropped_q ? LOAD_CYCLES + 1 - 32'(elapsed_q) :
           EXPANSION_PERIOD - 32'(elapsed_q);
     end
 
@@ -357,7 +367,7 @@ module bs_defect_serve_formal
           assert (32'(charge_q) + run_left + EXPANSION_PERIOD * ahead + EXPAND_CYCLES <=
                   MASK_RESULT_CYCLES);
         end else begin
-          assert (busy_q && !dropped_q && !pass_run_q && run_tid_q == own_tid);
+          assert (busy_q && !dropped_q && run_tid_q == own_tid);
           assert (32'(charge_q) + EXPAND_CYCLES <= MASK_RESULT_CYCLES + 32'(elapsed_q));
         end
         // mask_result_bound
@@ -365,12 +375,19 @@ module bs_defect_serve_formal
       end
     end
 
-    // The highest slot can meet the whole bound, and a later owner can pass it.
+    // The highest slot can meet the whole bound, and a higher slot that became ready first can
+    // go ahead of the lowest.
     if (slot == NUM_SLOTS - 1) begin : g_reach
       always_comb begin
         if (rst_n && started_q && timing_q) begin
           cover (served && 32'(charge_q) == MASK_RESULT_CYCLES);
-          cover (passed);
+        end
+      end
+    end
+    if (slot == 0) begin : g_order
+      always_comb begin
+        if (rst_n && started_q && timing_q && !own_q) begin
+          cover (expander_start && expander_tid.slot != SLOT_W'(slot));
         end
       end
     end
