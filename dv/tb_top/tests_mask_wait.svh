@@ -1,6 +1,5 @@
 // SETTINGS
 localparam int unsigned MASK_WAIT_BOUND = 717;  // specification, section Cache
-localparam int unsigned MASK_WAIT_EXPANSION = 231;
 localparam int unsigned MASK_WAIT_FILL_END = 4;
 localparam int unsigned MASK_WAIT_LAPS = 10;  // jobs behind the first three
 localparam int unsigned MASK_WAIT_HOLD = 500_000;  // sense latency of a packet not yet released
@@ -18,6 +17,7 @@ typedef struct {
 // PROBES
 int unsigned       mask_wait_lookups[NUM_SLOTS];
 longint            mask_wait_lookup_at[NUM_SLOTS];
+longint            mask_wait_key_lookup[logic [29:0]];  // latest lookup of the key
 int unsigned       mask_wait_requests[NUM_SLOTS];
 logic [29:0]       mask_wait_slot_key[NUM_SLOTS];  // key of the slot's latest 3-bit request
 longint            mask_wait_sense_end[logic [29:0]];  // TLAST of the key's packet
@@ -46,6 +46,7 @@ always @(posedge clk) begin
       if (tid.slot < NUM_SLOTS) begin
         mask_wait_lookups[tid.slot]++;
         mask_wait_lookup_at[tid.slot] = cycle;
+        mask_wait_key_lookup[dut.defect_link.lookup_key] = cycle;
       end
     end
     if (dut.defect_link.result_valid === 1'b1) begin
@@ -148,7 +149,8 @@ endclass
 // before the lower one's fill. The victim slot comes from +VICTIM_SLOT (2 by default) and the
 // jobs behind the first three from +LAPS. With +TURNAROUND the last beat of each later fill is
 // placed so that the fill ends that many cycles after the slot's previous mask result, and each
-// lap must meet that cycle.
+// lap must meet that cycle. Every lookup that waited on its fill, the victim's and each later one,
+// must get its result within the bound of the fill's last beat.
 task automatic test_mask_wait();
   int unsigned       victim = 2;
   int unsigned       others[2];  // the higher first
@@ -164,6 +166,9 @@ task automatic test_mask_wait();
   longint            victim_result = -1;
   longint            beat;
   longint            waited;
+  longint            worst = -1;
+  int unsigned       timed = 0;
+  int unsigned       placed = 0;  // laps whose fill ended while the victim waited
   int unsigned       passes = 0;
   int unsigned       late_owners = 0;
   int unsigned       built = 0;
@@ -266,10 +271,14 @@ task automatic test_mask_wait();
              ));
 
   // MEASUREMENT
+  // Placement is checked only on laps whose fill ends while the victim waits. Once the victim has
+  // its result its slot takes queued jobs, and their fills share the DRAM with the laps.
   foreach (mask_wait_turn[i]) begin
     longint fill_end = mask_wait_fill_end(mask_wait_turn[i].key);
     longint turn = fill_end + MASK_WAIT_FILL_END - mask_wait_turn[i].after;
-    if (turnaround != 0 && turn != turnaround)
+    bit     in_wait = victim_result < 0 || fill_end < victim_result;
+    placed += in_wait;
+    if (turnaround != 0 && in_wait && turn != turnaround)
       tb_error($sformatf(
                "slot %0d: fill ended %0d cycles after the mask result, placed for %0d",
                mask_wait_turn[i].slot,
@@ -294,23 +303,39 @@ task automatic test_mask_wait();
     end
     waited = victim_result - victim_beat;
     $display(
-        "mask wait: slot %0d result %0d cycles after its fill's last beat, %0d later owners of lower slots, %0d passed it, bound %0d + %0d x %0d = %0d",
-        victim, waited, late_owners, passes, MASK_WAIT_BOUND, passes, MASK_WAIT_EXPANSION,
-        MASK_WAIT_BOUND + passes * MASK_WAIT_EXPANSION);
-    $display("mask wait: %0d built masks on the other slots, turnaround %0d to %0d cycles", built,
-             turn_min, turn_max);
+        "mask wait: slot %0d result %0d cycles after its fill's last beat, %0d later owners of lower slots, %0d later owners served first, bound %0d",
+        victim, waited, late_owners, passes, MASK_WAIT_BOUND);
     if (late_owners == 0)
       tb_error("no lookup of a lower slot became a waiting owner while the victim waited");
-    if (waited > MASK_WAIT_BOUND + passes * MASK_WAIT_EXPANSION)
+    if (turnaround != 0 && placed == 0) tb_error("no placed fill ended while the victim waited");
+  end
+
+  // BOUND OF EVERY WAITING LOOKUP
+  foreach (mask_wait_results[i]) begin
+    mask_wait_result_t result = mask_wait_results[i];
+    longint            fill_end = mask_wait_fill_end(result.key);
+    longint            lookup = mask_wait_key_lookup.exists(result.key) ?
+        mask_wait_key_lookup[result.key] : -1;
+    if (fill_end < 0 || lookup < 0 || lookup >= fill_end + MASK_WAIT_FILL_END ||
+        result.cycle < fill_end)
+      continue;
+    timed++;
+    waited = result.cycle - fill_end;
+    if (waited > worst) worst = waited;
+    if (waited > MASK_WAIT_BOUND)
       tb_error($sformatf(
-               "slot %0d waited %0d cycles for its mask result, above %0d + %0d x %0d",
-               victim,
+               "slot %0d waited %0d cycles for its mask result, above %0d",
+               result.slot,
                waited,
-               MASK_WAIT_BOUND,
-               passes,
-               MASK_WAIT_EXPANSION
+               MASK_WAIT_BOUND
                ));
   end
+  $display("mask wait: %0d waiting lookups, longest wait %0d cycles, bound %0d", timed, worst,
+           MASK_WAIT_BOUND);
+  $display(
+      "mask wait: %0d built masks on the other slots, turnaround %0d to %0d cycles, %0d fills ended while the victim waited",
+      built, turn_min, turn_max, placed);
+  if (timed < NUM_SLOTS) tb_error($sformatf("only %0d lookups waited on their fills", timed));
 
   flow_finish();
   job = model.jobs[mask_wait_index[victim]];
