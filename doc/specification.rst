@@ -335,7 +335,7 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 - A lookup whose address has a valid line hits. One whose address has a fill in flight, or a write-back waiting for its response, joins that transaction and leaves the tag stage, so no entry is fetched twice and a later hit is not held up. It counts as a hit. Each miss-status register and the write-back keep a set of joined owners (the three slots and the learner), and are answered in turn when the transaction ends. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
 - Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD, or the learner's outcome for a corrupt entry or a read error. The one exception is the learner's second fetch of a corrupt entry, given below.
 - A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight, a write-back in progress or a rebuild line completes at once and counts as a hit, and one that would have to wait for a way or a register, or that the address stage cannot take in its cycle, is dropped and not counted. When both are offered, the learner's lookup goes first, then a scheduler lookup, then a prefetch.
-- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and from the cycle after a fill, a write-back or a rebuild ends at the tag stage its waiting owners go ahead of a tag-stage hit, so a run of hits cannot starve them. A hit decided in the cycle of the end itself can go first. A commit of the line starts only after every owner of its fill has been served. Lookups joined to a write-back or a rebuild line (below) wait for the write response and never hold up a commit. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated. With no joined owner nothing more is read. Otherwise its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
+- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and from the cycle after a fill, a write-back or a rebuild ends at the tag stage its waiting owners go ahead of a tag-stage hit, so a run of hits cannot starve them. A hit decided in the cycle of the end itself can go first. Waiting owners of the slots are served in the order in which their transactions ended at the tag stage, the lowest slot first among those that ended in the same cycle. A commit of the line starts only after every owner of its fill has been served. Lookups joined to a write-back or a rebuild line (below) wait for the write response and never hold up a commit. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated. With no joined owner nothing more is read. Otherwise its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
 - When a fill ends with a corrupt entry and the learner's second fetch of that entry waits on it, the line is not invalidated. It stays allocated to the address as a rebuild line, held by the learner from that cycle, and is pinned until the write response of the rebuilt entry. A lookup that finds the address on a rebuild line joins it as it would join a write-back, counts as a hit, leaves the tag stage and waits in its owner record, so later lookups of other addresses go on. A prefetch completes as a hit. The second fill's miss-status register is freed when the fill ends, as for any fill. No read of the address is issued while the line is held, so the address never sits in two ways and no read meets the rebuild's write. Scheduler lookups that had joined the fill itself get MASK_BAD, as for any dropped fill. After the OKAY response the line is valid with the rebuilt entry and its joined lookups are served from it. After an error response the line is treated as a failed write-back.
 - The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
@@ -343,7 +343,7 @@ Lookups pass two stages. The address stage forms the entry address from the key,
 
 The learner's answer comes at most 9 cycles after the R handshake of the last beat of the fill its lookup waits on, also when the lookup joined that fill after the beat. The fill ends 4 cycles after the beat, the answer stream starts in the next cycle and its header read takes 4 more. Nothing queues ahead of it, because the answer stream serves only the learner, the learner has one lookup at a time and the answer stream has the first claim on the line RAM's read port.
 
-A scheduler lookup that waits on a fill gets its result at most 717 cycles after the R handshake of the fill's last beat, while its slot stays live. The fill ends 4 cycles after the beat. An expansion takes at most 231 cycles from its start to the next start: 20 cycles to read the line (17 reads and the port's 3 cycles of latency), a cycle for each of the 144 columns and of the at most 64 slots, the flush, the report and the idle cycle. Ahead of the lookup's own expansion can come the rest of a dropped lookup's line read (at most 20 cycles) and two expansions of the other slots, so the bound is 4 + 20 + 3 x 231 cycles. Two cases add to the bound: a cycle in which the answer stream's line read is granted ahead of the expander's adds one cycle, and an expansion of a lower slot whose lookup became a waiting owner after this one adds 231 cycles.
+A scheduler lookup that waits on a fill gets its result at most 717 cycles after the R handshake of the fill's last beat, while its slot stays live. The fill ends 4 cycles after the beat. An expansion takes at most 231 cycles from its start to the next start: 20 cycles to read the line (17 reads and the port's 3 cycles of latency), a cycle for each of the 144 columns and of the at most 64 slots, the flush, the report and the idle cycle. Ahead of the lookup's own expansion can come the rest of a dropped lookup's line read (at most 20 cycles) and two expansions of the other slots, so the bound is 4 + 20 + 3 x 231 cycles. A cycle in which the answer stream's line read is granted ahead of the expander's adds one cycle to the bound. A lookup that becomes a waiting owner later never goes ahead, because owners are served in the order their fills ended.
 
 Mask expander
 ~~~~~~~~~~~~~
