@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review, and row MW1 by top-level tests of a waiting mask lookup. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Every fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -277,3 +277,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The bit is clear from the first cycle after reset until the cycle in which ``sense_flush_req`` drops, and set from then on.
      - top test ``regs_reset_values`` (``STATUS`` with the flush held and after it), and the flush poll of every register test that lets the flush end
+   * - MW1
+     - Waiting fill owners were served lowest slot first. When slots 0 and 1 run jobs that start at the mask step and whose reads end in error soon after their mask results, each slot takes its next job during the other's expansion, and that job's lookup becomes a waiting owner after slot 2's and goes ahead of it. Slot 2 then waits 231 cycles more for each such job, and its mask result has no bound (9,934 cycles from its fill's last beat in ``mask_wait_highest`` of ``make test``, against 717).
+     - high
+     - Waiting owners of the slots are served in the order their transactions ended at the tag stage, the lowest slot first within a cycle, and the bound of 717 cycles holds with no addition for later owners.
+     - top tests ``mask_wait_highest``, ``mask_wait_just_in_time`` and ``mask_wait_middle`` (every waiting lookup within 717 cycles), the cache checker's ``mask_result_bound`` and formal proof ``defect_serve-bound``
