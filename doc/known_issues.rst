@@ -7,13 +7,12 @@ Missed targets
 --------------
 
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The proofs of the cache's lines and miss registers are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so neither reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
-- The bound on the scheduler's mask result (specification, section Cache) has no limit for slot 2. The bound adds 231 cycles for each expansion of a lower slot whose lookup became a waiting owner later and went first, and the scheduler's job flow lets slots 0 and 1 do that to slot 2 without limit. A job sends one lookup, so a slot becomes an owner again only with its next job, and a job leaves its slot soon after its mask result only when its read then ends in error, because a decode takes at least 576 cycles and the packet of an erased job 257 beats. When slots 0 and 1 run jobs that start at the mask step and whose reads end that way, each slot takes its next job while the other slot's expansion runs, and the cache, which serves waiting owners lowest slot first, takes that job's lookup ahead of slot 2 again. This goes on while every such fill ends at most 231 cycles after the slot's previous mask result and the host keeps such jobs queued, so the wait of slot 2 grows by 231 cycles a job and has no bound. It ends when that traffic stops. Slot 1 can be passed at most once, because slot 0 cannot be an owner again when its own expansion ends and slot 2 never goes ahead of slot 1, and slot 0 is never passed, so their bounds are 948 and 717 cycles. ``mask_wait_highest`` measured 9,934 cycles from the last beat of slot 2's fill to its result, with 41 passes (bound with the additions 10,188). ``mask_wait_just_in_time`` kept the passes going with each fill ending exactly 231 cycles after the previous result, and a run outside the list at 232 cycles lost them after one pass. ``mask_wait_middle`` measured 694 cycles for slot 1 with one pass. In ``mask_wait_highest`` the truncated read of each later job ended 449 cycles after its request was accepted, so the traffic needs reads that fail within about 1 us. Serving waiting owners oldest first would remove the addition.
 - CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) is not met after two rounds of cuts. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0`` and the formal side moved behind ``make test`` on fewer than four cores. No two-core run was made on those changes. The decoder testbench's one large unit and the ownership proof are the next cuts.
 
 Verification weaknesses
 -----------------------
 
-- The bound on the scheduler's mask result (specification, section Cache) is proved from the fill's end, in the expander's part (``mask_expander``) and the tag stage's part (``defect_serve-bound``, with the expander replaced by its proved contract). The 4 cycles from the last beat to the fill's end are not part of these proofs. The tag stage's proof assumes that no scheduler lookup enters the stage with a tid already in the cache, which rests on ``job_scheduler-lookup`` and the 64 requests a generation takes to wrap. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, which the missed target on the mask result describes.
+- The bound on the scheduler's mask result (specification, section Cache) is proved from the fill's end, in the expander's part (``mask_expander``) and the tag stage's part (``defect_serve-bound``, with the expander replaced by its proved contract). The 4 cycles from the last beat to the fill's end are not part of these proofs. The tag stage's proof assumes that no scheduler lookup enters the stage with a tid already in the cache, which rests on ``job_scheduler-lookup`` and the 64 requests a generation takes to wrap.
 - ``dec_flip`` reaches a flip in the pass after the ending pass (DR2) only on the team's base matrix with every shift zero, where each lane decodes on its own on a graph with 4-cycles. On the team's own matrix no such frame is known: the test's earlier search and offline searches of about 12,700 frames with weak, wrong and erased bits found none. In every early-ended frame the slot model still flags any X write of a later pass.
 - ``defect_fill_end_lookup``, ``defect_commit_waits_owner`` and ``defect_lookup_held_line`` place the last R beat or the lookup by a sweep of release times or delays, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
@@ -36,7 +35,7 @@ Design weaknesses
 - A flipped valid bit makes a defect entry silently absent, so its codeword has no mask until a learning job with evidence writes a new entry from empty. A corrupt entry is rebuilt only by a successful learning job on its codeword, and until then every mask-step lookup drops it. Two reads that are both hit by a fault on the bus would rebuild a good entry from one job's evidence (DM9, RB1).
 - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked (DM10).
 - The cache's stages judge a slot's live bit on the previous cycle, so a lookup that has just gone stale can still count a hit or a miss, or issue a read, in its last cycle.
-- The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, serves waiting lookups lowest slot first rather than oldest first, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
+- The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
 - The learner holds its lists in about 7,000 flops, and the merge shift fans out to about 2,700 of them.
 - The sense port offers at most one request every two cycles, because the acceptance reaches the slot table a cycle late. A read takes 288 beats or more, so this costs no throughput.
 - The ready queue takes one slot a cycle, so a mask step that becomes ready in the cycle a read ends enters a cycle later.
