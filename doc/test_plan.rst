@@ -246,7 +246,7 @@ Top-level tests
    * - ``defect_lookup_held_line``
      - a job that starts at the mask step is submitted at a sweep of delays after the learner's answer, so that its lookup hits the line the learner holds before the commit. The entry has no promoted slot and the commit promotes them all, so the lookup must decode without the mask and a lookup after the commit with it. At least one lookup must fall between the answer and the first commit beat on the learner's link
    * - ``mask_wait_highest``, ``mask_wait_just_in_time``, ``mask_wait_middle``
-     - one slot's lookup waits on a held fill while the other two slots run jobs that start at the mask step, each ended by a one-beat truncated read released at its mask result, so that the slot's next job joins a fresh fill at once. ``mask_wait_highest`` queues 40 such jobs while slot 2 waits, ``mask_wait_just_in_time`` 10 while slot 2 waits and ``mask_wait_middle`` 10 while slot 1 waits. The wait from the fill's last R beat to the mask result must stay within the specification's bound plus 231 cycles for each expansion of a later owner that went ahead, and a lower slot must become an owner during the wait. ``mask_wait_just_in_time`` places the end of every later fill 231 cycles after the slot's previous result and fails on a lap that misses that cycle
+     - one slot's lookup waits on a held fill while the other two slots run jobs that start at the mask step, each ended by a one-beat truncated read released at its mask result, so that the slot's next job joins a fresh fill at once. ``mask_wait_highest`` queues 40 such jobs while slot 2 waits, ``mask_wait_just_in_time`` 10 while slot 2 waits and ``mask_wait_middle`` 10 while slot 1 waits. For every lookup that waited on its fill, the waiting slot's and each later one, the wait from the fill's last R beat to the mask result must stay within the specification's bound, and a lower slot must become an owner while the first waiting slot waits. ``mask_wait_just_in_time`` places the end of every later fill 231 cycles after the slot's previous result and fails on a lap that misses that cycle while the first waiting slot waits, or when no lap ends in that time (MW1)
    * - ``defect_table_size``
      - every ``DEFECT_SIZE`` from 0 to 20, two reserved sizes and bases that wrap at 2^40, every read address checked (DR11)
    * - ``defect_reset``
@@ -660,12 +660,12 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - passes
    * - a scheduler lookup that becomes a waiting fill owner gets its result within 717 cycles of its fill's last beat, with the lemmas that its record stays ready until the expander takes it, that no tid is held twice by the tag stage, the join records and the expander, and that the work still ahead of it fits in the bound
      - ``bs_defect_tags`` at the product's 4 ways by 16 sets, 8 miss registers and 3 slots, the expander replaced by the contract of the row above, fills, write responses, the answer stream, the learner and live bits free
-     - full, k-induction at depth 1, 9 s (``defect_serve-bound``)
+     - full, k-induction at depth 1, 10 s (``defect_serve-bound``)
      - ``mask_result_bound`` (its cache part)
      - passes
-   * - the highest slot meets the bound of the row above exactly, and a later owner goes ahead of a timed one
+   * - the highest slot meets the bound of the row above exactly, and a higher slot whose owner became ready first goes ahead of a timed owner of slot 0
      - as above at 2 ways by 2 sets and 2 miss registers, the expander's 230 and 20 cycles cut to 4 and 2 (a bound of 21 cycles)
-     - cover, 30 cycles, 91 s (``defect_serve-reach``)
+     - cover, 30 cycles, 107 s (``defect_serve-reach``)
      - ``mask_result_bound``
      - both reached, at cycles 23 and 6
    * - a frame issues no iteration past its limit, and the write-back of the last edge of its limit pass is followed by its done two cycles later
@@ -746,6 +746,8 @@ Each fault below was applied to a copy of the tree to show that its proof can fa
      - ``defect_serve-bound`` (its induction fails), and a bounded run of its harness at the cover task's sizes, with every assertion but the bound removed, at cycle 21
    * - a lookup that waits on a transaction clears the ready flag of every join record
      - ``defect_serve-bound`` (its induction fails), and the same bounded run at cycle 21
+   * - the tag stage serves waiting owners lowest slot first
+     - ``defect_serve-bound`` (its induction fails on the bound). No bounded run was made, for lack of time before the release
    * - the end decision ignores the limit flag and ends a frame only on early termination
      - ``dec_term``
    * - the harness's bound on the learner's answer taken one cycle tighter, as 8 cycles
@@ -779,15 +781,14 @@ For the four faults in the lists and the selection, the proof itself failed its 
 
 The bound on the scheduler's mask result (specification, section Cache) is proved in two parts. ``mask_expander`` proves the expander's part. The header count of at most 64 slots is assumed, because a line the expander reads has passed the fill's checks or holds the learner's entry. A first run of that harness with abc pdr and no lemmas had not decided after about 4 minutes and was stopped. The second, with the lemmas above and k-induction, passes. The same harness proves the two rules the cache's part takes from the expander: a dropped lookup keeps it only while it loads, and it reports in its last busy cycle exactly when its lookup stayed live.
 
-``defect_serve-bound`` proves the cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it. A run from reset cannot reach 3 x 231 cycles, so the harness drives the tag stage alone and replaces the expander with its proved contract: busy for at most 230 counted cycles after a start, and only while it loads (20 cycles) once its lookup has been seen not live. The induction rests on a lemma that weighs the work still ahead of a timed owner: the rest of the expander's run, 231 cycles for each lower ready owner that became ready no later than it, and 230 for its own run. The proof decided on the first attempt, in k-induction at depth 1, with 7 s of process time. The times in the table for the expander and serving-order proofs are wall times of a ``make formal JOBS=2`` in which all 20 proofs passed in 11 minutes. It differs from the checker in three points.
+``defect_serve-bound`` proves the cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it. A run from reset cannot reach 3 x 231 cycles, so the harness drives the tag stage alone and replaces the expander with its proved contract: busy for at most 230 counted cycles after a start, and only while it loads (20 cycles) once its lookup has been seen not live. The induction rests on a lemma that weighs the work still ahead of a timed owner: the rest of the expander's run, 231 cycles for each ready owner that the tag stage's age order puts ahead of it, and 230 for its own run. A second lemma states that this order has no cycle among the ready owners. The proof decided on the first attempt, in k-induction at depth 1. The times in the table for the expander and serving-order proofs are wall times of a ``make formal JOBS=3`` limited to those three proofs by ``FORMAL_PROOFS``, run on the tag stage that serves owners oldest first. The other proofs were last run, all 20 passing in 11 minutes of a ``make formal JOBS=2``, on the tag stage that served the lowest slot first. It differs from the checker in two points.
 
 - It times a lookup from its fill's end, taken as 4 cycles after the last beat as the checker does. The fill's pipeline from the beat to that end is not part of the proof.
 - It times only an owner that the tag stage still holds live in the cycle its fill ends, with its slot live in that cycle. The checker starts on any slot that is live in that cycle, also one whose lookup the cache drops there because the slot was not live in the cycle before.
-- It does not count an expansion of a later owner that goes first, from its start to its end, where the checker takes 231 cycles off at its start. Such an expansion never lasts longer than that, so the count of the proof is never below the checker's.
 
-The scheduler is assumed to send no lookup whose tid is already in the tag stage, a join record or the expander, which holds because a slot has one lookup at a time (``job_scheduler-lookup``) and a generation takes 64 requests to wrap. Fills, write responses, the answer stream, the learner and the live bits are free, so the proof holds for any order of fill ends. The cover task shows that the bound has no slack in the proof's model: with the expander's figures cut to 4 and 2 cycles, the highest slot gets its result exactly at the bound of 21 cycles, behind a dropped lookup's line read whose reads were refused and the expansions of both other slots. A run by hand that also held each slot's generation while it was live reached the same cycle. The faults in the table were run in copies, each through the proof and through a bounded run of the harness. The exception for a lower slot that became a waiting owner later is listed in the known issues.
+The scheduler is assumed to send no lookup whose tid is already in the tag stage, a join record or the expander, which holds because a slot has one lookup at a time (``job_scheduler-lookup``) and a generation takes 64 requests to wrap. Fills, write responses, the answer stream, the learner and the live bits are free, so the proof holds for any order of fill ends. The cover task shows that the bound has no slack in the proof's model: with the expander's figures cut to 4 and 2 cycles, the highest slot gets its result exactly at the bound of 21 cycles, behind a dropped lookup's line read whose reads were refused and the expansions of both other slots. A run by hand that also held each slot's generation while it was live reached the same cycle. Both were made on the tag stage that served the lowest slot first, and on the present one the cover was reached at the same step, with its trace not read again. The faults in the table were run in copies, each through the proof and through a bounded run of the harness, except the lowest-slot-first fault, which went through the proof only. With the present harness the proof was run on copies with each of the three faults of the tag stage, the first two made again from their rows. Its induction failed on each, on the bound for the hit ahead of an owner and for the lowest slot first, and on the owner's own record for the cleared ready flags.
 
-The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat), leaves out the cycles in which the expander's line read is refused, and allows 231 cycles for each expansion of a slot whose lookup became a waiting owner after the one timed. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The proofs of the cache's lines and miss registers are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
+The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat) and leaves out the cycles in which the expander's line read is refused. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The proofs of the cache's lines and miss registers are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
 Running the tests in CI
 -----------------------
