@@ -407,8 +407,9 @@ module bs_defect_tags
 
   // READY ORDER
   // A slot's record rises to ready at the end of its fill or on the OKAY of its write-back.
-  // older_q[first][second] is kept for first < second only and is set when the record of slot
-  // first became ready before that of slot second, the lower slot counting as older on a tie.
+  // older_q[first][second] is set when the record of slot first became ready before that of slot
+  // second, the lower slot counting as older on a tie. Both bits of a pair are written at every
+  // rise of either record, so they disagree for every pair of ready records.
   logic [NUM_SLOTS-1:0]                ready_rise;
   logic [NUM_SLOTS-1:0][NUM_SLOTS-1:0] older_q;
 
@@ -425,9 +426,9 @@ module bs_defect_tags
       older_q <= '0;
     end else begin
       for (int first = 0; first < NUM_SLOTS; first++) begin
-        for (int second = first + 1; second < NUM_SLOTS; second++) begin
-          if (ready_rise[first] || ready_rise[second]) begin
-            older_q[first][second] <= !ready_rise[first] || ready_rise[second];
+        for (int second = 0; second < NUM_SLOTS; second++) begin
+          if (first != second && (ready_rise[first] || ready_rise[second])) begin
+            older_q[first][second] <= ready_rise[first] ? ready_rise[second] && first < second : 1'b1;
           end
         end
       end
@@ -450,10 +451,7 @@ module bs_defect_tags
     for (int client = 0; client < NUM_SLOTS; client++) begin
       slot_oldest[client] = slot_ready[client];
       for (int other = 0; other < NUM_SLOTS; other++) begin
-        if (other < client && slot_ready[other] && older_q[other][client]) begin
-          slot_oldest[client] = 1'b0;
-        end
-        if (other > client && slot_ready[other] && !older_q[client][other]) begin
+        if (other != client && slot_ready[other] && older_q[other][client]) begin
           slot_oldest[client] = 1'b0;
         end
       end
