@@ -255,11 +255,12 @@ module bs_defect_serve_formal
   end
 
   // SERVING ORDER
-  // Lemma: the tag stage's order of ready records has no cycle, so one of them is the oldest.
+  // Lemmas: of two ready records exactly one is older, and the order of ready records has no
+  // cycle, so one of them is the oldest.
   logic [NUM_SLOTS-1:0] ready;
 
   function automatic logic is_older(int unsigned first, int unsigned second);
-    return first < second ? u_tags.older_q[first][second] : !u_tags.older_q[second][first];
+    return u_tags.older_q[first][second];
   endfunction
 
   always_comb begin
@@ -269,6 +270,10 @@ module bs_defect_serve_formal
     if (rst_n && started_q) begin
       for (int first = 0; first < NUM_SLOTS; first++) begin
         for (int second = 0; second < NUM_SLOTS; second++) begin
+          if (first != second) begin
+            assert (!(ready[first] && ready[second]) ||
+                    is_older(first, second) != is_older(second, first));
+          end
           for (int third = 0; third < NUM_SLOTS; third++) begin
             if (first != second && second != third && third != first) begin
               assert (!(ready[first] && ready[second] && ready[third] && is_older(first, second) &&
