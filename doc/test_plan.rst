@@ -660,7 +660,7 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - passes
    * - a scheduler lookup that becomes a waiting fill owner gets its result within 717 cycles of its fill's last beat, with the lemmas that its record stays ready until the expander takes it, that no tid is held twice by the tag stage, the join records and the expander, and that the work still ahead of it fits in the bound
      - ``bs_defect_tags`` at the product's 4 ways by 16 sets, 8 miss registers and 3 slots, the expander replaced by the contract of the row above, fills, write responses, the answer stream, the learner and live bits free
-     - full, k-induction at depth 1, 10 s (``defect_serve-bound``)
+     - full, k-induction at depth 1, 9 s (``defect_serve-bound``)
      - ``mask_result_bound`` (its cache part)
      - passes
    * - the highest slot meets the bound of the row above exactly, and a higher slot whose owner became ready first goes ahead of a timed owner of slot 0
@@ -781,7 +781,7 @@ For the four faults in the lists and the selection, the proof itself failed its 
 
 The bound on the scheduler's mask result (specification, section Cache) is proved in two parts. ``mask_expander`` proves the expander's part. The header count of at most 64 slots is assumed, because a line the expander reads has passed the fill's checks or holds the learner's entry. A first run of that harness with abc pdr and no lemmas had not decided after about 4 minutes and was stopped. The second, with the lemmas above and k-induction, passes. The same harness proves the two rules the cache's part takes from the expander: a dropped lookup keeps it only while it loads, and it reports in its last busy cycle exactly when its lookup stayed live.
 
-``defect_serve-bound`` proves the cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it. A run from reset cannot reach 3 x 231 cycles, so the harness drives the tag stage alone and replaces the expander with its proved contract: busy for at most 230 counted cycles after a start, and only while it loads (20 cycles) once its lookup has been seen not live. The induction rests on a lemma that weighs the work still ahead of a timed owner: the rest of the expander's run, 231 cycles for each ready owner that the tag stage's age order puts ahead of it, and 230 for its own run. A second lemma states that this order has no cycle among the ready owners. The proof decided on the first attempt, in k-induction at depth 1. The times in the table for the expander and serving-order proofs are wall times of a ``make formal JOBS=3`` limited to those three proofs by ``FORMAL_PROOFS``, run on the tag stage that serves owners oldest first. The other proofs were last run, all 20 passing in 11 minutes of a ``make formal JOBS=2``, on the tag stage that served the lowest slot first. It differs from the checker in two points.
+``defect_serve-bound`` proves the cache's part, that a waiting fill owner has at most the rest of a dropped lookup's line read and two expansions of other slots ahead of it. A run from reset cannot reach 3 x 231 cycles, so the harness drives the tag stage alone and replaces the expander with its proved contract: busy for at most 230 counted cycles after a start, and only while it loads (20 cycles) once its lookup has been seen not live. The induction rests on a lemma that weighs the work still ahead of a timed owner: the rest of the expander's run, 231 cycles for each ready owner that the tag stage's age order puts ahead of it, and 230 for its own run. Two more lemmas state that of two ready owners exactly one is older and that this order has no cycle among them. The proof decided on the first attempt, in k-induction at depth 1. The times in the table for the expander and serving-order proofs are wall times of a ``make formal JOBS=3`` limited to those three proofs by ``FORMAL_PROOFS``, run on the tag stage that serves owners oldest first. The other proofs were last run, all 20 passing in 11 minutes of a ``make formal JOBS=2``, on the tag stage that served the lowest slot first. It differs from the checker in two points.
 
 - It times a lookup from its fill's end, taken as 4 cycles after the last beat as the checker does. The fill's pipeline from the beat to that end is not part of the proof.
 - It times only an owner that the tag stage still holds live in the cycle its fill ends, with its slot live in that cycle. The checker starts on any slot that is live in that cycle, also one whose lookup the cache drops there because the slot was not live in the cycle before.
