@@ -91,7 +91,7 @@ Each figure names the make target that measured it. The targets are the customer
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 59 against 63, 0.94 times, no success on another word | `make fer` |
 | frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 60 against 363 at w = 3.45, 0.17 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
-| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +57 ps, total 0 ps, worst on the held line's way candidates in the defect cache's tag stage, 321,096 cells, 149 macros; synthesis's own estimate of the layout leaves 5 ps, on the table address into the tag compares (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
+| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +49.2 ps, total 0 ps, worst on the table address into the defect cache's tag compares, 320,736 cells, 149 macros; synthesis's own estimate of the layout leaves 142 ps, on the same path (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, total 0 ps, 193,201 cells, 113 macros; synthesis's own estimate of the layout leaves 50 ps | `make synth SYNTH_TOP=bs_ldpc_decoder` |
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +644.3 / +61.2 ps, BC +1,083.8 / +16.1 ps, 0 DRC, 0 unrouted, 52,830 cells (7,410 hold buffers) and 18 macros, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
 | whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +318.3 / +37.0 ps, BC +530.0 / +6.6 ps, 0 DRC, 0 unrouted, 273,864 cells (2,865 hold buffers) and 33 macros in 48,927 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
@@ -102,4 +102,4 @@ Each figure names the make target that measured it. The targets are the customer
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
 | register header against the interface note and the register model | no difference | 24 registers, 52 fields, 15 reset values and 30 codes, no difference | `make lint` |
 
-The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0. Its layout at Z = 16 closes at both corners on the current RTL and is proved equal to it, and the slot buffer at full size closes as well. Synthesis's own estimate of the layout of the whole block at Z = 256 leaves only 5 ps at 480 MHz, which the known issues list.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. The block is not release 1.0. Its layout at Z = 16 closes at both corners on the current RTL and is proved equal to it, and the slot buffer at full size closes as well. Synthesis's own estimate of the layout of the whole block at Z = 256 leaves 142 ps at 480 MHz, and the known issues give how its worst paths move with changes of the text.
