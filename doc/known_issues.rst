@@ -7,13 +7,12 @@ Missed targets
 --------------
 
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The proofs of the cache's lines and miss registers are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so neither reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
-- The bound on the scheduler's mask result (specification, section Cache) has no limit for slot 2. The bound adds 231 cycles for each expansion of a lower slot whose lookup became a waiting owner later and went first, and the scheduler's job flow lets slots 0 and 1 do that to slot 2 without limit. A job sends one lookup, so a slot becomes an owner again only with its next job, and a job leaves its slot soon after its mask result only when its read then ends in error, because a decode takes at least 576 cycles and the packet of an erased job 257 beats. When slots 0 and 1 run jobs that start at the mask step and whose reads end that way, each slot takes its next job while the other slot's expansion runs, and the cache, which serves waiting owners lowest slot first, takes that job's lookup ahead of slot 2 again. This goes on while every such fill ends at most 231 cycles after the slot's previous mask result and the host keeps such jobs queued, so the wait of slot 2 grows by 231 cycles a job and has no bound. It ends when that traffic stops. Slot 1 can be passed at most once, because slot 0 cannot be an owner again when its own expansion ends and slot 2 never goes ahead of slot 1, and slot 0 is never passed, so their bounds are 948 and 717 cycles. ``mask_wait_highest`` measured 9,934 cycles from the last beat of slot 2's fill to its result, with 41 passes (bound with the additions 10,188). ``mask_wait_just_in_time`` kept the passes going with each fill ending exactly 231 cycles after the previous result, and a run outside the list at 232 cycles lost them after one pass. ``mask_wait_middle`` measured 694 cycles for slot 1 with one pass. In ``mask_wait_highest`` the truncated read of each later job ended 449 cycles after its request was accepted, so the traffic needs reads that fail within about 1 us. Serving waiting owners oldest first would remove the addition.
 - CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) was not met in the last run on two cores. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0``, the formal side moved behind ``make test`` on fewer than four cores, and the decoder testbench's tests moved into static class tasks whose units compile at ``-O0``, which took its build from 836 s to 275 s in ``make test ONLY='^dec_' JOBS=2`` on the shared machine (README, section Build and test). The scheduler's ownership proof then moved from pdr, which took 1,009 s in the last CI, to k-induction with lemmas, which passes in 10 s (``make formal``, the proof run alone). No two-core run was made on those changes.
 
 Verification weaknesses
 -----------------------
 
-- The bound on the scheduler's mask result (specification, section Cache) is proved from the fill's end, in the expander's part (``mask_expander``) and the tag stage's part (``defect_serve-bound``, with the expander replaced by its proved contract). The 4 cycles from the last beat to the fill's end are not part of these proofs. The tag stage's proof assumes that no scheduler lookup enters the stage with a tid already in the cache, which rests on ``job_scheduler-lookup`` and the 64 requests a generation takes to wrap. The bound leaves out a lower slot whose lookup becomes a waiting owner later and goes first, which the missed target on the mask result describes.
+- The bound on the scheduler's mask result (specification, section Cache) is proved from the fill's end, in the expander's part (``mask_expander``) and the tag stage's part (``defect_serve-bound``, with the expander replaced by its proved contract). The 4 cycles from the last beat to the fill's end are not part of these proofs. The tag stage's proof assumes that no scheduler lookup enters the stage with a tid already in the cache, which rests on ``job_scheduler-lookup`` and the 64 requests a generation takes to wrap.
 - ``dec_flip`` reaches a flip in the pass after the ending pass (DR2) only on the team's base matrix with every shift zero, where each lane decodes on its own on a graph with 4-cycles. On the team's own matrix no such frame is known: the test's earlier search and offline searches of about 12,700 frames with weak, wrong and erased bits found none. In every early-ended frame the slot model still flags any X write of a later pass.
 - ``defect_fill_end_lookup``, ``defect_commit_waits_owner`` and ``defect_lookup_held_line`` place the last R beat or the lookup by a sweep of release times or delays, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
@@ -36,14 +35,14 @@ Design weaknesses
 - A flipped valid bit makes a defect entry silently absent, so its codeword has no mask until a learning job with evidence writes a new entry from empty. A corrupt entry is rebuilt only by a successful learning job on its codeword, and until then every mask-step lookup drops it. Two reads that are both hit by a fault on the bus would rebuild a good entry from one job's evidence (DM9, RB1).
 - A promoted slot never sees evidence against it, so a position whose reads agree with the decoded data in every job stays masked (DM10).
 - The cache's stages judge a slot's live bit on the previous cycle, so a lookup that has just gone stale can still count a hit or a miss, or issue a read, in its last cycle.
-- The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, serves waiting lookups lowest slot first rather than oldest first, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
+- The cache writes an entry back at about one beat every four cycles, reads all 17 beats of an absent entry before it reports, and holds an error write response while no miss-status register is free even when no lookup joined the write-back.
 - The learner holds its lists in about 7,000 flops, and the merge shift fans out to about 2,700 of them.
 - The sense port offers at most one request every two cycles, because the acceptance reaches the slot table a cycle late. A read takes 288 beats or more, so this costs no throughput.
 - The ready queue takes one slot a cycle, so a mask step that becomes ready in the cycle a read ends enters a cycle later.
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
-- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +57 ps (total 0 ps, 321,096 cells), worst on the held line's way candidates in the defect cache's tag stage, but its own estimate of the layout leaves only 5 ps, on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``). We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped, so the layout of the full-size block may miss 480 MHz on this path. The worst paths move with any change of the text: other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps before this fix. Neither was changed, because in this build both have more than 200 ps.
+- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +49.2 ps (total 0 ps, 320,736 cells), worst on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``), and its own estimate of the layout leaves 142 ps on the same path. Before the cache served waiting owners oldest first, the same run gave +57 ps and left 5 ps in the estimate. We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped. The worst paths move with any change of the text. In this build the learner's lists have +50.1 ps from ``new_count_q`` to ``new_slot_q``, and a form of the cache's age matrix that kept only its upper half made synthesis rebuild that path 239.6 ps short of the clock. Other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps. The learner's path has not been changed.
 - The decoder front gates its RAM read enables with the reset input itself, so that input reaches the read data registers of the slot buffer's plane RAMs within one cycle. Synthesis sets the reset input false-path and does not time it. In the layout of ``top_z16`` (``make pnr``) it was the worst path after placement, 398.5 ps short at WC, and the setup repair after the clock tree mended it.
 - The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.
