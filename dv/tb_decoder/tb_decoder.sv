@@ -70,6 +70,7 @@ module tb_decoder;
   bit              flush_due;
   int unsigned     progress_wait;
   bit              verbose;  // one line a frame
+  bit              stop_at_error;  // +STOP_AT_ERROR
 
   // results
   int unsigned     done_count;
@@ -1056,6 +1057,7 @@ module tb_decoder;
 
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     verbose = $test$plusargs("VERBOSE");
+    stop_at_error = $test$plusargs("STOP_AT_ERROR");
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     if (!$value$plusargs("MATRIX=%s", matrix_path)) matrix_path = "dv/tests/cases/code_matrix.hex";
     if (!$value$plusargs("POOL=%s", pool_path)) pool_path = "build/code/pool.hex";
@@ -1128,6 +1130,12 @@ module tb_decoder;
     tests::check_statistics();
     $display("%0d frames checked, %0d decoded", checked_count, success_count);
     finish();
+  end
+
+  // STOP AT THE FIRST ERROR
+  // The block comes last, so that the processes above keep their random seeds.
+  always @(posedge clk) begin
+    if (stop_at_error && (errors != 0 || u_slots.errors != 0)) finish();
   end
 
 endmodule

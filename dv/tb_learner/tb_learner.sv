@@ -1106,4 +1106,17 @@ module tb_learner;
     $finish;
   end
 
+  // STOP AT THE FIRST ERROR
+  // Every error has already been reported by $error, which fails the run. The blocks come last, so
+  // that the processes above keep their random seeds.
+  bit stop_at_error;
+  initial stop_at_error = $test$plusargs("STOP_AT_ERROR");
+
+  always @(posedge clk) begin
+    if (stop_at_error && errors != 0) begin
+      $display("TEST FAILED with %0d errors", errors);
+      $finish;
+    end
+  end
+
 endmodule

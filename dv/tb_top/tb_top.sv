@@ -308,6 +308,7 @@ module tb_top;
   logic [31:0] last_matrix_status = '0;
   bit          power_on = 1'b1;
   bit          finishing = 1'b0;
+  bit          stop_at_error = 1'b0;  // +STOP_AT_ERROR
 
   function automatic void tb_error(string msg);
     tb_errors++;
@@ -916,6 +917,7 @@ module tb_top;
     void'($value$plusargs("POOL=%s", pool_path));
     void'($value$plusargs("MATRIX=%s", matrix_path));
     void'($value$plusargs("WATCHDOG=%d", watchdog_cycles));
+    stop_at_error = $test$plusargs("STOP_AT_ERROR");
     process::self().srandom(seed);
     void'($urandom(seed));
     model = new();
@@ -936,6 +938,13 @@ module tb_top;
     end
     wait_cycles(20);
     finish_test();
+  end
+
+  // STOP AT THE FIRST ERROR
+  // Mutation runs end as soon as the test has failed, instead of running on to the watchdog. The
+  // block comes last, so that the processes above keep their random seeds.
+  always @(posedge clk) begin
+    if (stop_at_error && !finishing && (tb_errors != 0 || apb.errors != 0)) finish_test();
   end
 
 endmodule
