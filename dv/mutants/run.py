@@ -14,6 +14,10 @@ COLUMNS = ["id", "unit", "file", "line", "old", "new", "test", "result"]
 PASSED_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAILED_LINE = re.compile(r"^\s*TEST FAILED", re.MULTILINE)
 
+# Mutant runs end at the test's first error, because the kill is decided there and a failing
+# top-level test would otherwise run on to its end or its watchdog. Baselines run in full.
+STOP_AT_ERROR = "+STOP_AT_ERROR"
+
 # Results that a run keeps: a survivor's killing test, an equivalence proof and a line that is gone.
 KILLED_BY = "killed by "
 EQUIVALENT = "equivalent"
@@ -171,8 +175,10 @@ class Flow:
         self.build = Path(args.build).resolve()
         self.healthy = {}
 
-    def simulate(self, work, test, log):
+    def simulate(self, work, test, log, stop_at_error=False):
         cache = work / "cache"
+        if stop_at_error:
+            test = dict(test, plusargs=test["plusargs"] + [STOP_AT_ERROR])
         lint = command_from(self.args.sim_lint_command, test, str(cache))
         code = run(lint, work, log.with_suffix(".build.log"), self.args.timeout)
         if code != 0:
@@ -202,7 +208,7 @@ class Flow:
             note = apply_mutant(work, row, self.args.table)
         except LookupError as error:
             return row, f"line-gone ({error})"
-        result = self.simulate(work, self.tests[row["test"]], work / "test.log")
+        result = self.simulate(work, self.tests[row["test"]], work / "test.log", stop_at_error=True)
 
         # A survivor is run again against the tests written to kill it.
         if result == "survived":
@@ -213,7 +219,8 @@ class Flow:
                 if not self.healthy.get(name, False):
                     result = f"baseline-fail ({name})"
                     break
-                if self.simulate(work, self.tests[name], work / f"{name}.log") == "killed":
+                if self.simulate(work, self.tests[name], work / f"{name}.log",
+                                 stop_at_error=True) == "killed":
                     result = KILLED_BY + name
                     break
 
