@@ -847,13 +847,15 @@ A CPU figure below is the user and system time of the processes, which we give w
      - under 1 s
      - ``make elab``
    * - ``make mutants`` on 2 jobs
-     - 2,280 s CPU, 1,056 s wall, of which the runs of M013, M015, M016, M018, M022 and M023 in ``tb_top`` took 1,150 s (M013 the longest at 295 s, against 23 s for its test on the unchanged design)
+     - 1,131 s CPU, 233 s wall, each mutant's test ended at its first error. Run to the end of each test just before, the same table took 2,142 s CPU and 495 s wall. The runs of M013, M015, M016, M018, M022 and M023 in ``tb_top`` took 177 s of run time against 593 s, M013 2 s against 139 s
      - ``make mutants``
    * - ``make mutants-equiv`` on one job
      - 437 s CPU, 875 s wall at a load average above 20, the M017 control the longest at 291 s. The M006 proof decided all of its 645 partitions, 639 by induction and 6 by PDR, in 161 s
      - ``make mutants-equiv``
 
-A killed mutant of the top level costs more than its test, because ``tb_top`` counts an error and runs on to the end of the test or to its watchdog of 4,000,000 cycles. M013, M016, M018 and M022 are reported within the first 32 µs but ran for 4 to 8 ms of simulated time. M015 is caught only by the watchdog and M023 first at 2.2 ms, so these two need the long runs.
+Each mutant's test runs with the plusarg ``+STOP_AT_ERROR``, with which ``tb_top``, ``tb_decoder``, ``tb_cache`` and ``tb_learner`` end the test at the first error that they count. The run prints the same ``TEST FAILED`` line and exits with the same status as a failed test, so it is judged a kill as before. The baselines and ``make test`` run without it. Without the plusarg ``tb_top`` runs on to the end of the test or to its watchdog of 4,000,000 cycles, and M013 and M016 ran for 8 ms of simulated time where they now end at 6.4 µs and 23 ns. M015 is caught only by the watchdog and M020 only at the end of its test, so these two still run in full, and M023 ends at its first error at 2.2 ms.
+
+A failed assertion of a bound checker does not end a simulator run. The simulator reports it and fails the run at its end, while a Verilator run stops at the first failure. The mutants run in the simulator only, so a mutant that a checker sees first runs on until the testbench counts an error. M022 fails the receiver checker's ``report_in_time`` at 31.6 µs, but ``tb_top`` counts its first error at 2.2 ms, and the run takes 47 s.
 
 Most of the top-level build's C++ is still testbench code, because Verilator inlines the testbench's module tasks and functions at every call, and the Z = 16 build carries the same testbench. The APB transfer, which made 24,846 of the build's 27,660 clock waits, and the register accesses are now class tasks, which are compiled once, and the reference model's entry functions are not inlined. Verilator's lifetime passes took 278 s of the 334 s of the old Verilation in the inlined test bodies and are turned off. Compiled alone, the largest test file of the old build took 150 s at ``-Os``, 62 s at ``-O1`` and 25 s at ``-O0``, and a file of the RTL's evaluation 21 s, 21 s and 12 s. The builds are therefore compiled at ``-O1``, and the C++ units that hold only test bodies, which run once a test, at ``-O0``.
 
@@ -885,10 +887,10 @@ The ``tb_decoder`` build is small enough to need no groups. Its tests were modul
 
 With the tests in classes, every decoder test prints the same lines as before in both simulators, apart from the line of ``$finish`` and the run times, and the 17 Verilator runs took 481 s of CPU against 535 s. Their coverage data holds the same 448 points of the RTL, and the same 352 are hit in the data of the 17 runs together. Three runs each miss one point of the LLR mapper's table select that they hit before (``dec_throughput``, ``dec_miscorrection``, ``dec_reset_random_init``). Verilator draws its random initial values in the order of the model's variables, which the new structure changed. With every initial value zero (``+verilator+rand+reset+0``), the two builds hit the same points in ``dec_throughput`` and ``dec_miscorrection``, so we take these points to be reached from the random state before reset.
 
-We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, about 45 for the mutants and their proofs, of which the mutants take 38, and 2 for lint and elaboration, the total is about 150 CPU minutes. The longest chains were the background side (lint, then the ownership proof in its pdr form, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
+We estimate the CI wall time as the larger of the total CPU time divided by the cores and the longest chain of work that cannot be spread. The last ``make test`` that ran to the end took about 150 CPU minutes, of which we put about 94 on its two top-level builds (Verilation, and a compile of 132 MB of C++ at ``-Os`` estimated from single units at 20 s a MB of test bodies). The present top-level build comes to about 12 CPU minutes, 34 s of Verilation and a compile estimated the same way (test bodies at ``-O0``, the rest at ``-O1``), so ``make test`` comes to about 80 CPU minutes. With about 20 for ``make formal``, about 26 for the mutants and their proofs, of which the mutants take 19, and 2 for lint and elaboration, the total is about 130 CPU minutes. The longest chains were the background side (lint, then the ownership proof in its pdr form, about 14 minutes) and, in the foreground, the two top-level builds one after the other followed by their runs.
 
-- On 8 cores the estimate is about 20 minutes.
-- On 2 cores it is about 75 minutes. A ``.ci/run`` limited to 2 cores, with the background's one job beside the builds, took 875 s for the Z = 256 build (51 s of Verilation, 823 s of compile), more than half of its 30-minute ``BUILD_TIMEOUT``. The background now waits for ``make test`` there, so each build has both cores to itself.
+- On 8 cores the estimate is about 16 minutes.
+- On 2 cores it is about 65 minutes. A ``.ci/run`` limited to 2 cores, with the background's one job beside the builds, took 875 s for the Z = 256 build (51 s of Verilation, 823 s of compile), more than half of its 30-minute ``BUILD_TIMEOUT``. The background now waits for ``make test`` there, so each build has both cores to itself.
 
 The figures of the old ``make test`` and of the ownership proof's pdr form come from the last CI run that ran the steps one after another, and the other proofs' wall times from an earlier ``make formal`` on this machine. Neither estimate has been checked by a CI run with the present builds.
 
