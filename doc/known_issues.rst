@@ -7,7 +7,7 @@ Missed targets
 --------------
 
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The proofs of the cache's lines and miss registers are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so neither reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
-- CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) was not met in the last run on two cores. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0``, the formal side moved behind ``make test`` on fewer than four cores, and the decoder testbench's tests moved into static class tasks whose units compile at ``-O0``, which took its build from 836 s to 275 s in ``make test ONLY='^dec_' JOBS=2`` on the shared machine (README, section Build and test). The scheduler's ownership proof then moved from pdr, which took 1,009 s in the last CI, to k-induction with lemmas, which passes in 10 s (``make formal``, the proof run alone). No two-core run was made on those changes.
+- CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) is not shown. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0``, the formal side moved behind ``make test`` on fewer than four cores, and the decoder testbench's tests moved into static class tasks whose units compile at ``-O0``, which took its build from 836 s to 275 s in ``make test ONLY='^dec_' JOBS=2`` on the shared machine (README, section Build and test). The scheduler's ownership proof then moved from pdr, which took 1,009 s in the last CI, to k-induction with lemmas, which passes in 10 s (``make formal``, the proof run alone). A second two-core run, of a commit with those changes and before the stress, meeting and mask-wait tests, was made under ``taskset`` while other work loaded the machine. Its Verilator builds took 1,298 s one after another, the longest the Z = 256 top level at 465 s, and ``make test`` (414 runs, none failed) and ``make coverage`` passed in about 63 minutes. It was stopped in ``make mutants``, so whether the whole run fits in 90 minutes on two cores is not measured. The mutant runs now end at their first error, which took ``make mutants`` from 495 s to 233 s on two jobs, and the tests added since add about 30 runs.
 
 Verification weaknesses
 -----------------------
