@@ -181,7 +181,7 @@ mutants-draw:
 
 # Deliberate test bugs in the bypasses of the cache's tag stage, each run against the test that
 # must catch it.
-patch-faults:
+patch-faults: $(CODE_POOL)
 	$(PYTHON) dv/mutants/run.py --table $(PATCH_FAULTS) --build $(BUILD)/patch_faults \
 	  --sim-command '$(SIM_COMMAND)' --sim-lint-command '$(SIM_LINT_COMMAND)' --tests $(TEST_LIST) \
 	  --jobs $(JOBS) $(if $(IDS),--ids $(IDS))
