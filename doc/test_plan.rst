@@ -610,7 +610,13 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
    * - ``cache_rebuild_meet``
      - a lookup decided one cycle before, in and one cycle after the cycle the learner's corrupt second read ends. Before, it joins the fill and gets MASK_BAD. In and after, it waits on the rebuild line and gets the rebuilt entry. The entry is read twice in every case.
 
-Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. ``make patch-faults`` applies each to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. The fifteen live rows ran in about 30 seconds with two jobs, so the target is cheap enough for CI.
+Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. One more row breaks the update of the age matrix, so that a record rising to ready no longer marks the records already waiting as older and the highest ready slot is served first. ``mask_wait_middle`` must catch it on the wait bound. ``make patch-faults`` applies each row to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. In the last ``make patch-faults JOBS=2`` all sixteen live rows were caught, in 49 s.
+
+Three changes to the tag stage have no row, because no test catches them. Each was run as a row of a scratch table by the same runner against the tests that come nearest:
+
+- The age matrix's tie rule reversed, so that the higher slot goes first among records that became ready in the same cycle. It passes the three ``mask_wait_*`` tests, ``cache_random`` and ``cache_meet_fill_hits``, because no test has two waiting slots whose transactions end in one cycle.
+- A rebuild line left in its state at the OKAY response of its write-back. It passes ``cache_rebuild_meet``, ``cache_rebuild`` and ``cache_meet_unpin_commit``, because no lookup is decided in the cycle that response reaches the tag stage.
+- The held line's way taken from the kept copy in the cycle after an answer start. It passes ``cache_meet_unpin_commit``, ``cache_meet_abandon_cycle``, ``cache_meet_unpin_abandon``, ``cache_wb_pinned`` and ``cache_learn``.
 
 Formal proofs
 -------------
