@@ -296,6 +296,8 @@ class stress_ops;
       submit(item.key, page_type_e'($urandom_range(3)), first_step, last_step, learn, index,
              stress_queue_max);
       if (n % 10 == 9) ports();
+      // A read after every third submit, so that a run with little traffic still has its reads.
+      if (n % 3 == 1 && rst_n === 1'b1) check_running();
       if (n == int'(count) / 2 && stress_holds == 0) hold();
       if ($urandom_range(99) < 25) wait_cycles($urandom_range(2000));
       else if ($urandom_range(99) < 2) wait_cycles($urandom_range(15_000, 5000));
