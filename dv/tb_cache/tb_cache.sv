@@ -775,6 +775,8 @@ module tb_cache;
       "race": test_race();
       "wb_error": test_wb_error();
       "wb_pinned": test_wb_pinned();
+      "wb_owner_commit": test_wb_owner_commit();
+      "wb_reread_order": test_wb_reread_order();
       "reset": test_reset();
       "random": test_random();
       "rebuild": test_rebuild();

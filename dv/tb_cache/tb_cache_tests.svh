@@ -746,6 +746,153 @@ task automatic test_wb_pinned();
   check_statistics(0, 0, learner);
 endtask
 
+// A lookup joins a write-back answered OKAY and waits behind a hit in the expander. The learner
+// then looks the line up again and offers a second commit, which must wait until the joined lookup
+// has read the entry its write-back wrote.
+task automatic test_wb_owner_commit();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  entry_t written;
+  entry_t next;
+  bit error;
+  bit owner_waiting;
+  int unsigned writes;
+  int unsigned learner = 0;
+  keys.push_back(key_in_set(0));
+  keys.push_back(key_in_set(5, keys));
+  store(keys[0], promoted_entry(keys[0], 8));
+  store(keys[1], promoted_entry(keys[1], 64));
+  // keys[0] is the learner's, keys[1] the hit that keeps the expander busy.
+  lookup(1, keys[1]);
+  wait_results();
+  wait_quiet();
+
+  // First commit, joined by slot 2
+  learn_lookup(keys[0], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_PRESENT) fail("present entry not present to the learner");
+  written = promoted_entry(keys[0], 30);
+  writes = u_dram.writes_done;
+  u_dram.hold_writes = 1'b1;
+  fork
+    learn_commit(written, error);
+    begin
+      while (u_dram.writes_done == writes) @(posedge clk);
+      lookup_of(2, keys[0], written);
+      repeat (4) @(posedge clk);
+      lookup(1, keys[1]);
+      repeat (4) @(posedge clk);
+      u_dram.hold_writes = 1'b0;
+    end
+  join
+  if (error) fail("commit error on an OKAY response");
+  if (table_entry(keys[0]) != written) fail("write-back did not reach DRAM");
+
+  // Second commit while slot 2 still waits
+  learn_lookup(keys[0], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_PRESENT) fail("written entry not present to the learner");
+  next = promoted_entry(keys[0], 2);
+  fork
+    learn_commit(next, error);
+    begin
+      while (!learn_if.commit_valid) @(posedge clk);
+      owner_waiting = 1'b0;
+      foreach (expected[index]) if (expected[index].tid.slot == 2) owner_waiting = 1'b1;
+      if (!owner_waiting || plane_writes[2] != 0)
+        fail("the joined lookup was served before the second commit was offered");
+    end
+  join
+  wait_results();
+  wait_quiet();
+  if (error) fail("second commit error on an OKAY response");
+  if (table_entry(keys[0]) != next) fail("second write-back did not reach DRAM");
+  if (reads_of(keys[0]) != 1) fail("the written-back line was read again");
+  check_statistics(0, 0, learner);
+endtask
+
+// A lookup joins a write-back that ends in an error, and a lookup of another slot joins a fill
+// that ends after the error response and before the re-read. Both wait behind a hit in the
+// expander. The second slot must go first, because the re-read's end places the first.
+task automatic test_wb_reread_order();
+  int unsigned keys[$];
+  entry_outcome_e outcome;
+  entry_t beats;
+  entry_t old_entry;
+  bit error;
+  int unsigned writes;
+  int unsigned guard;
+  int unsigned first_result;
+  int unsigned learner = 0;
+  keys.push_back(key_in_set(0));
+  keys.push_back(key_in_set(3, keys));
+  keys.push_back(key_in_set(5, keys));
+  store(keys[0], promoted_entry(keys[0], 8));
+  store(keys[1], promoted_entry(keys[1], 12));
+  store(keys[2], promoted_entry(keys[2], 64));
+  // keys[0] is the learner's, keys[1] slot 2's miss, keys[2] the hit that keeps the expander busy.
+  lookup(0, keys[2]);
+  wait_results();
+  wait_quiet();
+  learn_lookup(keys[0], outcome, beats);
+  learner++;
+  if (outcome != ENTRY_PRESENT) fail("present entry not present to the learner");
+  old_entry = table_entry(keys[0]);
+  writes = u_dram.writes_done;
+  u_dram.write_error_next = 1'b1;
+  u_dram.hold_writes = 1'b1;
+  fork
+    learn_commit(promoted_entry(keys[0], 30), error);
+    begin
+      while (u_dram.writes_done == writes) @(posedge clk);
+      lookup(1, keys[0]);
+      repeat (4) @(posedge clk);
+      lookup(0, keys[2]);
+      repeat (4) @(posedge clk);
+
+      // Slow re-read, then a quick fill for slot 2
+      first_result = result_order.size();
+      u_dram.latency_min = 90;
+      u_dram.latency_max = 90;
+      u_dram.hold_writes = 1'b0;
+      for (guard = 0; guard < 1000 && reads_of(keys[0]) < 2; guard++) @(posedge clk);
+      if (reads_of(keys[0]) != 2) fail("no re-read after the error response");
+      u_dram.latency_min = 2;
+      u_dram.latency_max = 6;
+      lookup(2, keys[1]);
+    end
+  join
+  if (!error) fail("write error not reported");
+
+  // Both records ready when the first is chosen
+  guard = 0;
+  do begin
+    @(negedge clk);
+    guard++;
+  end while (!u_dut.u_tags.join_to_expander && guard < 2000);
+  if (!u_dut.u_tags.join_to_expander) fail("no waiting lookup was served");
+  else if (!(u_dut.u_tags.slot_ready[1] && u_dut.u_tags.slot_ready[2]))
+    fail(
+        "slots 1 and 2 were not both ready when the first was served, so the order was not tested");
+  wait_results();
+  wait_quiet();
+  u_dram.latency_max = 30;
+
+  // Order: the hit, slot 2, then slot 1
+  if (result_order.size() != first_result + 3) fail("results missing");
+  else if (result_order[first_result].slot != 0 || result_order[first_result+1].slot != 2 ||
+           result_order[first_result+2].slot != 1)
+    fail($sformatf(
+         "results in slot order %0d %0d %0d, expected 0 2 1",
+         result_order[first_result].slot,
+         result_order[first_result+1].slot,
+         result_order[first_result+2].slot
+         ));
+  if (table_entry(keys[0]) != old_entry) fail("failed write changed DRAM");
+  check_statistics(0, 0, learner + 1);
+endtask
+
 // RESET
 task automatic test_reset();
   int unsigned keys[$];
