@@ -530,6 +530,12 @@ Each fault below was applied to a copy of the tree and never kept. The check tha
    * - the M021 proof depth back at 2, which leaves its control undecided
      - ``make mutants-equiv``
      - the script, which now fails on a control without a counterexample
+   * - the tag stage's count of readers on the held line leaving out owners of a write-back
+     - ``cache_wb_owner_commit``
+     - the cache checker's ``commit_after_owner`` and the testbench's M-plane check of the joined lookup
+   * - the tag stage serving ready owners lowest slot first
+     - ``cache_wb_reread_order``
+     - the test's check of the result order
 
 Defect-map cache tests
 ----------------------
@@ -562,6 +568,10 @@ Defect-map cache tests
      - two lookups join a write-back answered with an error while eight prefetches hold every register. The response waits with ``m_axi_bready`` low until a register is free, and one re-read then serves both lookups with the old entry and counts once in ``DEFECT_MISSES``
    * - ``cache_wb_pinned``
      - a lookup joins a write-back answered OKAY while a hit keeps the expander busy, then a miss into the same set finds the written-back line oldest and must take another way, and the joined lookup gets the new entry's M plane
+   * - ``cache_wb_owner_commit``
+     - a lookup joins a write-back answered OKAY while a hit keeps the expander busy, and the learner looks the line up again and offers a second commit before the lookup is served. The commit waits, the lookup gets the M plane of the entry its write-back wrote, and DRAM ends with the second entry.
+   * - ``cache_wb_reread_order``
+     - a lookup of slot 1 joins a write-back answered with an error, and slot 2 misses on another entry whose fill ends after the error response and before the slow re-read, both behind a hit in the expander. The test fails unless both are waiting with their transactions ended when the first is served, and slot 2 must be served before slot 1.
    * - ``cache_reset``
      - reset with reads and a write in flight, stray R and B after it, a lookup in the first cycle after reset
    * - ``cache_random``
