@@ -655,6 +655,10 @@ Requests that meet
      - counted as a hit, no DRAM read
    * - a lookup in the cycle the last beat of its entry's fill arrives
      - answered from that fill, no second read
+   * - a defect lookup that hits in the cycle a fill, a write-back or a rebuild line with a waiting lookup ends at the cache's tag stage, with the mask expander idle
+     - either may be expanded first, so the order of the two mask results, and of the jobs' output packets and completions that follow from them, is free
+   * - defect lookups of several slots waiting on ended fills, write-backs or rebuild lines, and a hit decided after they ended, all for the mask expander
+     - the waiting lookups are expanded first, in the order their transactions ended at the tag stage (by the end of the re-read after an error response), the lowest slot first on a tie, and the hit after them
    * - two keys whose entries share one table address
      - one line serves both, the entry belongs to the key in its header
    * - a read of an entry whose write-back has not had its response

@@ -335,9 +335,9 @@ The cache holds 4 ways by 16 sets of whole entries. A line is tagged by the DRAM
 - A lookup whose address has a valid line hits. One whose address has a fill in flight, or a write-back waiting for its response, joins that transaction and leaves the tag stage, so no entry is fetched twice and a later hit is not held up. It counts as a hit. Each miss-status register and the write-back keep a set of joined owners (the three slots and the learner), and are answered in turn when the transaction ends. Any other lookup misses, allocates a line and one of 8 miss-status registers at once, and issues one read burst of 17 beats whose AXI ID is the register number. ``DEFECT_HITS`` and ``DEFECT_MISSES`` count every lookup of the scheduler and of the learner and every prefetch that is not dropped.
 - Read data of different IDs can interleave. Each beat is written straight into its line, and the checks and the CRC-16 run per register as the beats arrive. After the last beat the line becomes valid, or, when the entry was dropped, stays invalid, and every lookup that waited on it gets MASK_BAD, or the learner's outcome for a corrupt entry or a read error. The one exception is the learner's second fetch of a corrupt entry, given below.
 - A line is pinned while it is filling, while the mask expander or the learner reads it, while the learner holds it, and while its write-back waits for the write response. A pinned line is never replaced. A miss takes an invalid unpinned way of its set first, else the least recently used unpinned way. A lookup that finds every way of its set pinned, or no free miss-status register, waits. A prefetch never waits: one whose address has a valid line, a fill in flight, a write-back in progress or a rebuild line completes at once and counts as a hit, and one that would have to wait for a way or a register, or that the address stage cannot take in its cycle, is dropped and not counted. When both are offered, the learner's lookup goes first, then a scheduler lookup, then a prefetch.
-- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and from the cycle after a fill, a write-back or a rebuild ends at the tag stage its waiting owners go ahead of a tag-stage hit, so a run of hits cannot starve them. A hit decided in the cycle of the end itself can go first. Waiting owners of the slots are served in the order in which their transactions ended at the tag stage, the lowest slot first among those that ended in the same cycle. A commit of the line starts only after every owner of its fill has been served. Lookups joined to a write-back or a rebuild line (below) wait for the write response and never hold up a commit. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated. With no joined owner nothing more is read. Otherwise its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
+- A fill keeps the owners of its miss (scheduler lookups and the learner) in its miss-status register. When the last beat arrives while the expander or the answer stream is busy, the line stays pinned until the unit is free, and from the cycle after a fill, a write-back or a rebuild ends at the tag stage its waiting owners go ahead of a tag-stage hit, so a run of hits cannot starve them. A hit decided in the cycle of the end itself can go first, and the order between that hit and the waiting owners is free. Waiting owners of the slots are served in the order in which their transactions ended at the tag stage, the lowest slot first among those that ended in the same cycle. Owners that move to a re-read after an error response (below) take their place by the end of the re-read, not by the write response. A commit of a line starts only after every waiting owner whose transaction on that line has ended has been served, whether it joined a fill, a write-back or a rebuild line. Lookups that joined a write-back or a rebuild line (below) wait for its write response, so they never hold up the commit they joined. After an OKAY write response the line stays pinned until the owners that joined the write-back have been served. After an error response the line is invalidated. With no joined owner nothing more is read. Otherwise its joined owners are served as a miss: the cache reads the entry again with a free miss-status register, holding the write response until one is free, and the read counts in ``DEFECT_MISSES`` as every DRAM read does. A dropped fill of the learner's lookup releases the learner's pin in that cycle, because the line holds nothing to protect.
 - When a fill ends with a corrupt entry and the learner's second fetch of that entry waits on it, the line is not invalidated. It stays allocated to the address as a rebuild line, held by the learner from that cycle, and is pinned until the write response of the rebuilt entry. A lookup that finds the address on a rebuild line joins it as it would join a write-back, counts as a hit, leaves the tag stage and waits in its owner record, so later lookups of other addresses go on. A prefetch completes as a hit. The second fill's miss-status register is freed when the fill ends, as for any fill. No read of the address is issued while the line is held, so the address never sits in two ways and no read meets the rebuild's write. Scheduler lookups that had joined the fill itself get MASK_BAD, as for any dropped fill. After the OKAY response the line is valid with the rebuilt entry and its joined lookups are served from it. After an error response the line is treated as a failed write-back.
-- The cache serves one lookup at a time in the order they were accepted. The learner's commit and the fill path never wait on a lookup, so a waiting lookup cannot block the events that unpin the lines it waits for.
+- The tag stage decides on one lookup at a time, in the order the address stage accepted them. A lookup that joins a transaction leaves the tag stage and is then served in the order of waiting owners given above, which can put it behind a lookup accepted after it. The fill path never waits on a lookup. A commit waits only for owners whose transactions have ended, and the expander and the answer stream serve those without waiting on the learner, so a waiting lookup cannot block the events that unpin the lines it waits for.
 
 Lookups pass two stages. The address stage forms the entry address from the key, and the learner's lookups are taken ahead of the scheduler's when both are offered. The tag stage compares the address with the four tags of its set and the addresses of the eight miss-status registers and decides hit, wait, miss or hold in one cycle. A miss writes the tag, the line state and the register in that same cycle, so the next lookup sees them. A lookup that finds its set pinned or no free register, or that hits while the expander or the answer stream is busy, stays in the tag stage, and the address stage holds behind it. A lookup that joins a fill, a write-back or a rebuild line leaves the tag stage at once. Every event that changes line state or a pin takes effect in the cycle it reaches the tag stage, and the tag stage decides on the state as those events leave it, so a decision never misses an event of its own cycle. The learner's abandon, the start of a commit and the end of a read reach it in their own cycle. The end of a fill that leaves a rebuild line reaches it like any fill end, and a lookup of the address in that cycle already finds the rebuild line. A write response reaches it in the cycle after its B handshake, because the response is registered at the port. The end of a fill reaches it four cycles after the R handshake of its last beat, because the beat is registered at the port, written into the line and folded into the CRC-16, and the check is registered before the line may become valid. Both delays only lengthen the write-back or the fill as the tag stage sees it, so a lookup in those cycles joins the transaction and is answered when it ends.
 
