@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review, and row MW1 by top-level tests of a waiting mask lookup. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Rows SO1 to SO4 come from a review of the oldest-first service of waiting owners by a reviewer who read only the requirements, the changed specification and the interface note's table of requests that meet. They are open. Every other fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review, and row MW1 by top-level tests of a waiting mask lookup. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Rows SO1 to SO4 come from a review of the oldest-first service of waiting owners by a reviewer who read only the requirements, the changed specification and the interface note's table of requests that meet. We worked each of them through the RTL, found that it does the safe thing in every case, and fixed the specification and the interface note to say what it does. Every other fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -285,20 +285,20 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - SO1
      - Jobs in slots 1 and 2 look up key K while the learner's write-back of K for the job in slot 0 waits for its response, which the DRAM port lets come late enough (some 2,000 cycles) for the job in slot 1 to complete OK with learning enabled. The OKAY response ends the write-back in cycle T, and slot 1 is served first, from T + 1 to T + 231. The learner then takes slot 1's job, hits the line and commits a new entry into it. Lookups joined to a write-back never hold up a commit, and only the owners of a fill are protected from one, so slot 2 reads the entry its write-back wrote or the new one before that one's write response, depending on the learner's speed, which the specification does not give. The mask, the mask-applied flag and the decode of slot 2's job are then undefined, and after an error response to the second write slot 2 has used an entry that DRAM never held.
      - medium
-     - open
-     - none yet
+     - The RTL already held the commit. Every waiting owner whose transaction has ended counts as a reader of the learner's held line, whether it joined a fill, a write-back or a rebuild line, and the commit waits for readers. Slot 2 therefore reads the entry its write-back wrote. The specification now says so, and keeps the rule that owners waiting for a write response never hold up the commit they joined.
+     - cache test ``cache_wb_owner_commit`` and the cache checker's ``commit_after_owner``, which both fail on a copy of the RTL that leaves write-back owners out of the readers
    * - SO2
      - The expander is idle, a fill with an owner in slot 2 ends at the tag stage in cycle T, and in cycle T the lookup of slot 0 hits a valid line. The specification says only that a hit decided in the cycle of the end can go first, so either expansion may run first. The two results then come 231 cycles apart in either order, which can decide the order of the two jobs' output packets and completions. The interface note's table of requests that meet has no row for lookups that meet at the expander, for this case or for the order of waiting owners.
      - low
-     - open
-     - none yet
+     - The RTL starts the hit decided in the cycle of the end, because the owner's record is marked ready a cycle later. The specification now says that the order between that hit and the waiting owners is free, and the interface note's table of requests that meet has rows for this case and for the order of waiting owners at the expander.
+     - a read of the specification and the interface note, since no test can show a freedom. The cache testbench takes results in either order, the owners' place ahead of a later hit is covered by ``cache_meet_fill_hits``, and formal proof ``defect_serve-bound``, whose lookups are free inputs, holds the bound of 717 cycles with such a hit.
    * - SO3
      - A lookup of slot 1 joins a learner write-back that ends with an error response at the tag stage in cycle T1 and is served as a miss by a re-read that ends in cycle T3. A lookup of slot 2 joins a fill that ends in cycle T2, between T1 and T3. Waiting owners are served in the order their transactions ended, and the write-back did end in T1, so slot 1 can be read as the older owner. The expander would then wait for the re-read, whose DRAM latency has no bound, and slot 2 would miss its 717 cycles. The bound's closing sentence suggests that the re-read's end was meant, but the text does not say which end places the owners of a failed write-back or rebuild line.
      - low
-     - open
-     - none yet
+     - The RTL places these owners by the end of the re-read. An error response does not mark them ready, and their records rise to ready with the re-read's fill end, when their age is written. The specification now says that they take their place by the end of the re-read.
+     - cache test ``cache_wb_reread_order`` (slot 2 served before slot 1, with both ready when the first is chosen), which fails on a copy of the RTL that serves ready owners lowest slot first
    * - SO4
      - The last bullet of section Cache still says that the cache serves one lookup at a time in the order they were accepted. A lookup of slot 2 accepted in cycle 100 joins a fill that ends in cycle 3,000, and a lookup of slot 0 accepted in cycle 900 joins a fill that ends in cycle 950. By the new rule slot 0 is served from cycle 951. By that bullet slot 2 goes first, and slot 0 waits for the later fill and misses its 717 cycles. A hit accepted after a joined lookup would be held up the same way, against the first bullet of section Cache.
      - low
-     - open
-     - none yet
+     - The bullet now says that the tag stage decides on one lookup at a time in the order the address stage accepted them, and that a lookup that joins a transaction is served in the order of waiting owners, which can put it behind a lookup accepted after it. Its last sentence, which said that the commit never waits on a lookup, now says that a commit waits only for owners whose transactions have ended.
+     - a read of the specification. The serving order is covered as for MW1 and SO3.
