@@ -423,7 +423,7 @@ module bs_defect_cache
   // COMMIT AND WRITE-BACK
   logic readers_on_line;
 
-  // A fill owner that has not started yet counts as a reader.
+  // An owner whose transaction on the line has ended and that is not served yet counts as a reader.
   assign readers_on_line = hold_owned || (expander_pin && expander_pin_line == hold_line) ||
       (answer_pin && answer_pin_line == hold_line);
 

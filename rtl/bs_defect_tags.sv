@@ -55,7 +55,7 @@ module bs_defect_tags
     output logic                     hold,
     output logic [       LINE_W-1:0] hold_line,
     output entry_addr_t              hold_addr,
-    output logic                     hold_owned,         // a fill owner still waits on the line
+    output logic                     hold_owned,         // an owner still waits on the line
     // statistics
     output logic                     count_hit,
     output logic                     count_miss

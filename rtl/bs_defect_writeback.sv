@@ -11,7 +11,7 @@ module bs_defect_writeback
     input  logic                    hold,
     input  logic [      LINE_W-1:0] hold_line,
     input  entry_addr_t             hold_addr,
-    input  logic                    readers_on_line,  // expander or answer stream reads the line
+    input  logic                    readers_on_line,  // an owner waits on the line or a reader reads it
     input  logic                    fill_writing,     // the fill owns the RAM write port
     input  logic                    refill_room,      // a register is free for a re-read
     // commit beats
