@@ -524,9 +524,13 @@ module bs_defect_cache_checker
       join_mshr[LEARN_CLIENT] == fill_done_mshr |-> fill_rebuild)
   else $error("corrupt second fetch of the learner left no rebuild line");
 
+  // An OKAY response to the rebuild makes its line valid in the cycle it arrives, so a lookup
+  // decided in that cycle may start on the line while its state still reads rebuild.
   expander_not_corrupt :
   assert property (@(posedge clk) disable iff (!rst_n)
-      expander_start && !expander_bad |-> !line_rebuild[expander_line] &&
+      expander_start && !expander_bad |->
+      (!line_rebuild[expander_line] ||
+       (hold && commit_done && !commit_error && hold_line == expander_line)) &&
       !(fill_done && fill_done_bad && fill_done_line == expander_line))
   else $error("expander started on the corrupt line %0d", expander_line);
 
