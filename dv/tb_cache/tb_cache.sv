@@ -593,6 +593,7 @@ module tb_cache;
   decision_t   decisions[$];
   fill_end_t   fill_ends[$];
   longint      race_cycles[$];  // learner taken while a prefetch was refused
+  logic [NUM_SLOTS-1:0] ready_ties[$];  // slots whose records rose to ready in one cycle
   longint      probe_cycle = 0;
   bit          probe_loaded = 1'b0;
   entry_addr_t probe_addr;
@@ -641,6 +642,7 @@ module tb_cache;
           lookup_if.lookup_prefetch && !lookup_if.lookup_ready) begin
         race_cycles.push_back(probe_cycle);
       end
+      if ($countones(u_dut.u_tags.ready_rise) > 1) ready_ties.push_back(u_dut.u_tags.ready_rise);
       probe_loaded = u_dut.u_tags.in_valid && u_dut.u_tags.in_ready;
       probe_addr = u_dut.u_tags.in_addr;
       probe_source = u_dut.u_tags.in_source;
@@ -797,6 +799,8 @@ module tb_cache;
       "meet_result_live": test_meet_result_live();
       "meet_learn_prefetch": test_meet_learn_prefetch();
       "meet_eight_mix": test_meet_eight_mix();
+      "meet_ready_tie": test_meet_ready_tie();
+      "meet_rebuild_okay": test_meet_rebuild_okay();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -621,3 +621,46 @@ task automatic test_meet_eight_mix();
   if (reads_of(keys[8]) != 0) fail("the dropped prefetch read its entry");
   check_statistics(1, 0, 1);
 endtask
+
+// READY ORDER
+// Two slots own one fill, the higher slot having allocated it. Their records rise to ready in the
+// same cycle, so the lower slot must be served first.
+task automatic test_meet_ready_tie();
+  localparam int unsigned LOWER = 0;
+  localparam int unsigned HIGHER = 2;
+  int unsigned key;
+  int lower_place = -1;
+  int higher_place = -1;
+  bit met = 1'b0;
+  decision_t miss;
+  decision_t joined;
+  longint start;
+  key = key_in_set(13);
+  store(key, promoted_entry(key, 25));
+  u_dram.latency_min = 20;
+  u_dram.latency_max = 30;
+  @(negedge clk);
+  start = probe_cycle;
+  post_lookup(HIGHER, key);
+  post_lookup(LOWER, key);
+  wait_results();
+  wait_quiet();
+  find_decision(key, start, miss);
+  find_decision(key, miss.cycle + 1, joined);
+  if (!miss.allocated) fail("the higher slot's lookup did not allocate");
+  if (!joined.left || joined.allocated || !joined.hit)
+    fail("the lower slot's lookup did not join the fill");
+  foreach (ready_ties[index]) begin
+    if (ready_ties[index][LOWER] && ready_ties[index][HIGHER]) met = 1'b1;
+  end
+  if (!met) fail("the two owners did not become ready in one cycle");
+  foreach (result_order[index]) begin
+    if (result_order[index].slot == SLOT_W'(LOWER) && lower_place < 0) lower_place = index;
+    if (result_order[index].slot == SLOT_W'(HIGHER) && higher_place < 0) higher_place = index;
+  end
+  if (lower_place < 0 || higher_place < 0 || lower_place > higher_place)
+    fail($sformatf("slot %0d served as result %0d, slot %0d as %0d", LOWER, lower_place, HIGHER,
+                   higher_place));
+  if (reads_of(key) != 1) fail($sformatf("entry read %0d times, expected once", reads_of(key)));
+  check_statistics(0, 0);
+endtask

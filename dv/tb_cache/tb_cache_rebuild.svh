@@ -244,3 +244,51 @@ task automatic test_rebuild_meet();
   end
   check_statistics(0, bad, learner);
 endtask
+
+// A lookup of the rebuild line decided in the cycle the OKAY response of its write-back reaches
+// the tag stage. It hits the rebuilt line and gets the new entry without a DRAM read.
+task automatic test_meet_rebuild_okay();
+  int unsigned    key;
+  int unsigned    writes;
+  entry_outcome_e outcome;
+  entry_t         beats;
+  entry_t         next;
+  bit             error;
+  decision_t      taken;
+  longint         start;
+  key = key_in_set(5);
+  store(key, corrupted(promoted_entry(key, 14)));
+  learn_lookup(key, outcome, beats);
+  if (outcome != ENTRY_CORRUPT) fail($sformatf("first read of a corrupt entry %s", outcome.name()));
+  learn_lookup(key, outcome, beats, 1'b1);
+  if (outcome != ENTRY_CORRUPT)
+    fail($sformatf("second read of a corrupt entry %s", outcome.name()));
+  if (rebuild_line_of(key) < 0) fail("no rebuild line after the second corrupt read");
+  next = promoted_entry(key, 6);
+  writes = u_dram.writes_done;
+  u_dram.hold_writes = 1'b1;
+  fork
+    learn_commit(next, error);
+  join_none
+  while (u_dram.writes_done == writes) @(posedge clk);
+  repeat (20) @(posedge clk);
+
+  // The response goes out at the next rising edge, and reaches the tag stage a cycle later.
+  @(negedge clk);
+  start = probe_cycle;
+  post_lookup_of(0, key, next);
+  @(negedge clk);
+  u_dram.hold_writes = 1'b0;
+  wait fork;
+  wait_results();
+  wait_quiet();
+  if (error) fail("rebuild commit error on an OKAY response");
+  if (table_entry(key) != next) fail("rebuilt entry not written");
+  find_decision(key, start, taken);
+  if (!(taken.commit_end && !taken.commit_error))
+    fail($sformatf("the lookup at %0d missed the write response's cycle", taken.cycle));
+  if (!taken.left || taken.allocated || !taken.hit)
+    fail("the lookup did not hit the rebuilt line");
+  if (reads_of(key) != 2) fail($sformatf("entry read %0d times, expected twice", reads_of(key)));
+  check_statistics(0, 2, 2);
+endtask
