@@ -659,8 +659,9 @@ task automatic test_meet_ready_tie();
     if (result_order[index].slot == SLOT_W'(HIGHER) && higher_place < 0) higher_place = index;
   end
   if (lower_place < 0 || higher_place < 0 || lower_place > higher_place)
-    fail($sformatf("slot %0d served as result %0d, slot %0d as %0d", LOWER, lower_place, HIGHER,
-                   higher_place));
+    fail($sformatf(
+         "slot %0d served as result %0d, slot %0d as %0d", LOWER, lower_place, HIGHER, higher_place
+         ));
   if (reads_of(key) != 1) fail($sformatf("entry read %0d times, expected once", reads_of(key)));
   check_statistics(0, 0);
 endtask

@@ -287,8 +287,7 @@ task automatic test_meet_rebuild_okay();
   find_decision(key, start, taken);
   if (!(taken.commit_end && !taken.commit_error))
     fail($sformatf("the lookup at %0d missed the write response's cycle", taken.cycle));
-  if (!taken.left || taken.allocated || !taken.hit)
-    fail("the lookup did not hit the rebuilt line");
+  if (!taken.left || taken.allocated || !taken.hit) fail("the lookup did not hit the rebuilt line");
   if (reads_of(key) != 2) fail($sformatf("entry read %0d times, expected twice", reads_of(key)));
   check_statistics(0, 2, 2);
 endtask
