@@ -18,7 +18,7 @@ Verification weaknesses
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.
 - The protocol models run at one set of two ways with two miss-status registers and take statistics and entry contents as abstract. The messages model never replaces a line, and liveness is checked as reachability, not as freedom from starvation. They were run again with the rebuild of a corrupt entry, which also covers the abandon that releases the learner's pin in its own cycle, and do not tell a corrupt entry in DRAM from a bit flipped on the bus.
 - The stress tests (``stress_mix``, ``stress_reset``, ``stress_learn``) never let a scheduler lookup and a learner write-back of one entry overlap. The block model decides a lookup on the table as it stands at the request and cannot tell on which side of the commit the cache served it, so a job that could meet such a write-back is sent without its lookup and learn enable. Their bus faults fall only on the first fill of an entry that no read has touched, with its last beat held until the lookup that must meet the fault has joined, and they corrupt entries in DRAM only at the start and right after a reset, when no cached line can hide the change.
-- No test meets the age matrix's tie rule, the change of a rebuild line to valid at the OKAY response of its write-back, or the held line's way in the cycle after an answer start. A deliberate test bug in each passes the tests that come nearest (test plan, section Defect-map cache tests).
+- No test meets the held line's way in the cycle after an answer start, and a deliberate test bug there passes the tests that come nearest (test plan, section Defect-map cache tests). The age matrix's tie rule is met only by two owners of one fill. No test ends a fill and a write-back with OKAY in one cycle.
 - ``DEFECT_HITS`` is checked exactly only where jobs run alone (``defect_hit``, ``flow_stats_saturate``, ``defect_fill_end_lookup``) and within bounds elsewhere, because hit and miss counts depend on cache timing.
 - The decoder takes a second frame while one runs, so a ready slot never waits behind another ready slot in the tests, and the decoder half of the order monitor only checks that the slot dispatched is a ready one.
 - ``STALL_CYCLES`` is predicted exactly only for frames that start with the decoder idle. Only ``dec_hazard``, ``dec_shapes`` and ``flow_hazard_top``, which reorder the matrix, exercise the scoreboard within a frame.

@@ -609,14 +609,14 @@ The tag stage decides on compares made a cycle earlier in the address stage, pat
      - three lookups, the learner and four prefetches take all eight miss-status registers, and a prefetch decided in the next cycle is dropped
    * - ``cache_rebuild_meet``
      - a lookup decided one cycle before, in and one cycle after the cycle the learner's corrupt second read ends. Before, it joins the fill and gets MASK_BAD. In and after, it waits on the rebuild line and gets the rebuilt entry. The entry is read twice in every case.
+   * - ``cache_meet_rebuild_okay``
+     - a lookup of a rebuild line decided in the cycle the OKAY response of its write-back reaches the tag stage. It hits the rebuilt line, leaves the tag stage and gets the rebuilt entry, and the entry is read twice, both times by the learner. A lookup parked on the ended write-back would never be answered, which the wait for results fails.
+   * - ``cache_meet_ready_tie``
+     - slot 2 misses and slot 0 joins its fill in the next cycle, so both records rise to ready in one cycle. The probe checks that rise, and slot 0 must get its result first.
 
-Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. One more row breaks the update of the age matrix, so that a record rising to ready no longer marks the records already waiting as older and the highest ready slot is served first. ``mask_wait_middle`` must catch it on the wait bound. ``make patch-faults`` applies each row to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. In the last ``make patch-faults JOBS=2`` all sixteen live rows were caught, in 49 s.
+Every bypass of the tag stage also has a deliberate test bug in ``dv/tb_cache/patch_faults.tsv``, a one-line change that removes it in a copy of the RTL, with the test that must fail. One more row breaks the update of the age matrix, so that a record rising to ready no longer marks the records already waiting as older and the highest ready slot is served first. ``mask_wait_middle`` must catch it on the wait bound. Two rows break rules of their own cycle: the tie rule reversed, so that the higher slot goes first among records that became ready together (``cache_meet_ready_tie``), and a rebuild line left in its state at the OKAY response of its write-back, so that a lookup in that cycle parks on a write-back that has ended (``cache_meet_rebuild_okay``). ``make patch-faults`` applies each row to its own copy and runs its test in the simulator, and fails on a fault that survives. A row whose line has left the RTL stays in the table marked line gone, with the row that took its place. In the last ``make patch-faults JOBS=2`` all eighteen live rows were caught, in 75 s, most of it in ``cache_meet_rebuild_okay`` waiting out its 100,000-cycle guard on the parked lookup.
 
-Three changes to the tag stage have no row, because no test catches them. Each was run as a row of a scratch table by the same runner against the tests that come nearest:
-
-- The age matrix's tie rule reversed, so that the higher slot goes first among records that became ready in the same cycle. It passes the three ``mask_wait_*`` tests, ``cache_random`` and ``cache_meet_fill_hits``, because no test has two waiting slots whose transactions end in one cycle.
-- A rebuild line left in its state at the OKAY response of its write-back. It passes ``cache_rebuild_meet``, ``cache_rebuild`` and ``cache_meet_unpin_commit``, because no lookup is decided in the cycle that response reaches the tag stage.
-- The held line's way taken from the kept copy in the cycle after an answer start. It passes ``cache_meet_unpin_commit``, ``cache_meet_abandon_cycle``, ``cache_meet_unpin_abandon``, ``cache_wb_pinned`` and ``cache_learn``.
+One change to the tag stage has no row, because no test catches it. It was run as a row of a scratch table by the same runner against the tests that come nearest. The held line's way taken from the kept copy in the cycle after an answer start passes ``cache_meet_unpin_commit``, ``cache_meet_abandon_cycle``, ``cache_meet_unpin_abandon``, ``cache_wb_pinned`` and ``cache_learn``.
 
 Formal proofs
 -------------
