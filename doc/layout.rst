@@ -131,10 +131,12 @@ macros stay in ``top_z16``.
 Results
 -------
 
-The figures come from one run of ``make pnr`` on the current RTL, each build from synthesis through
-its proofs by the committed flow. ``top_z16`` ran on three cores. The two unit builds ran beside it
-on one core each, by the same per-build step that ``make pnr`` runs. Slacks are worst slacks after
-the final extraction, in ps.
+Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out
+again on the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
+``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores. The two unit builds do not
+contain the cache. They were laid out in the earlier run of ``make pnr`` on the RTL before that
+change, on one core each beside ``top_z16``, by the same per-build step that ``make pnr`` runs.
+Slacks are worst slacks after the final extraction, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -148,10 +150,10 @@ the final extraction, in ps.
      - DRC, unrouted
      - Proof
    * - ``top_z16``
-     - +318.3
-     - +37.0
-     - +530.0
-     - +6.6
+     - +383.8
+     - +37.8
+     - +578.3
+     - +7.4
      - 0, 0
      - synthesized netlist proved unit by unit, routed netlist proved equal to it
    * - ``slot_buffer_z256``
@@ -185,11 +187,11 @@ standard cells and macros against the core.
      - Area, um\ :sup:`2`
      - Layout, proof
    * - ``top_z16``
-     - 258,117, 33
-     - 273,864
-     - 2,865
-     - 48,927 (42 %)
-     - 44 min, 7 min
+     - 258,682, 33
+     - 270,974
+     - 2,438
+     - 48,685 (42 %)
+     - 29 min, 4 min
    * - ``slot_buffer_z256``
      - 37,469, 18
      - 52,830
@@ -203,18 +205,21 @@ standard cells and macros against the core.
      - 1,259 (32 %)
      - 5 min, 9 s
 
-The machine was shared, with a load of 20 to 30 on its eight cores for most of the run, so the
-times are a guide only.
+The machine was shared, with a load of 20 to 30 on its eight cores for most of the earlier run and
+26 to 37 during the layout of ``top_z16``, so the times are a guide only.
 
-``top_z16`` synthesizes with a worst setup slack of +14.0 ps in synthesis' own estimate, on the
-enable of the address register of the defect-map cache's tag stage. After placement, 975 ends
-missed setup at WC, worst by 398.5 ps on a path from the reset input through the decoder front's
-plane read enable to the read data registers of a slot-buffer plane RAM. Synthesis sets the reset
-input false-path, so only the layout times it. The tree reaches the registers at 414.6 to 461.4 ps
-at WC (46.8 ps of skew) and at 232.1 to 277.6 ps at BC (45.5 ps). Hold repair after the tree found
-330 failing ends and added 1,161 buffers, and setup repair then mended all 975 ends. After global
-route, 56 ends failed hold and 1,704 buffers were added. Detailed routing ended with no violation,
-and the repair on the extracted routes added nothing.
+``top_z16`` synthesizes with a worst setup slack of +66.6 ps in synthesis' own estimate, from the
+learner's scan (``probe_next_q``) to the read data registers of a slot-buffer plane RAM. On the RTL
+before the oldest-first change it had +14.0 ps, on the enable of the address register of the
+defect-map cache's tag stage. After placement the worst setup slack at WC was -208.1 ps, on a path
+from the reset input through the decoder front's plane read enable to the read data registers of a
+slot-buffer plane RAM. Synthesis sets the reset input false-path, so only
+the layout times it. The tree reaches the registers at 347.9 to 392.5 ps at WC (44.7 ps of skew)
+and at 198.7 to 249.1 ps at BC (50.4 ps). Hold repair after the tree found 327 failing ends and
+added 1,117 buffers. Setup repair then found 153 failing ends, worst by 216.6 ps, and mended all of
+them, with 2 more hold buffers. After global route, 129 ends failed hold and 1,319 buffers were
+added. Detailed routing ended with no violation, and the repair on the extracted routes added
+nothing.
 
 The slot buffer's tree reaches its registers at 497.0 to 536.1 ps at WC and 289.5 to 332.9 ps at
 BC. Hold repair added 2,534 buffers after the tree, 4,085 after global route and 791 on the
@@ -228,8 +233,8 @@ The whole top against its RTL gave no answer in 1,500 s, so the build keeps its 
 synthesis, and ``make pnr`` proves its netlist in two steps. Each unit of the synthesized netlist is
 proved against its own RTL, with the kept units below it and the macros as boxes. Then the routed
 netlist is proved equal to the synthesized one, register by register, with the 33 macros compared
-at their pins. Both steps passed on this layout, the second in 78 s on three threads. The unit
-proofs took 338 s in all:
+at their pins. Both steps passed on this layout, the second in 21 s on four threads. The unit
+proofs took 220 s in all, against 338 s on the layout before the oldest-first change:
 
 .. list-table::
    :header-rows: 1
@@ -240,72 +245,72 @@ proofs took 338 s in all:
      - Time, s
      - x of the source
    * - ``bs_ldpc_top`` (top-level wiring)
-     - 36
-     - 2
-     - none
-   * - ``bs_slot_buffer``
-     - 154,178
-     - 142
-     - any value
-   * - ``bs_stuck_learner``
-     - 28,653
-     - 22
-     - any value
-   * - ``bs_defect_cache``
-     - 24,579
-     - 20
-     - any value
-   * - ``bs_apb_regs``
-     - 15,009
-     - 11
-     - any value
-   * - ``bs_dec_record``
-     - 13,407
-     - 11
-     - none
-   * - ``bs_dec_front`` (with its rotator)
-     - 5,192
-     - 4
-     - none
-   * - ``bs_output_formatter``
-     - 3,737
-     - 5
-     - any value
-   * - ``bs_dec_back`` (with its rotator)
-     - 2,489
-     - 2
-     - none
-   * - ``bs_sense_rx``
-     - 2,272
-     - 3
-     - none
-   * - ``bs_job_scheduler``
-     - 2,136
-     - 2
-     - any value
-   * - ``bs_dec_check_node``
-     - 2,075
-     - 4
-     - none
-   * - ``bs_dec_issue``
-     - 1,899
-     - 2
-     - any value
-   * - ``bs_dec_qfifo``
-     - 1,046
+     - 34
      - 1
      - none
-   * - ``bs_dec_fetch``
-     - 835
+   * - ``bs_slot_buffer``
+     - 154,405
+     - 111
+     - any value
+   * - ``bs_stuck_learner``
+     - 28,862
+     - 9
+     - any value
+   * - ``bs_defect_cache``
+     - 24,618
+     - 13
+     - any value
+   * - ``bs_apb_regs``
+     - 15,036
+     - 5
+     - any value
+   * - ``bs_dec_record``
+     - 13,409
      - 3
+     - none
+   * - ``bs_dec_front`` (with its rotator)
+     - 5,225
+     - 1
+     - none
+   * - ``bs_output_formatter``
+     - 3,764
+     - 3
+     - any value
+   * - ``bs_dec_back`` (with its rotator)
+     - 2,502
+     - 1
+     - none
+   * - ``bs_sense_rx``
+     - 2,268
+     - 2
+     - none
+   * - ``bs_job_scheduler``
+     - 2,149
+     - 1
+     - any value
+   * - ``bs_dec_check_node``
+     - 2,077
+     - 1
+     - none
+   * - ``bs_dec_issue``
+     - 1,885
+     - < 1
+     - any value
+   * - ``bs_dec_qfifo``
+     - 1,054
+     - < 1
+     - none
+   * - ``bs_dec_fetch``
+     - 818
+     - < 1
      - none
    * - ``bs_ldpc_decoder`` (wiring and RAM wrappers)
      - 419
-     - 3
+     - 1
      - none
    * - ``bs_dec_term``
-     - 122
-     - 2
+     - 124
+     - < 1
      - none
 
 A proof of an earlier routed netlist against the RTL of the whole top, with the stages of synthesis
