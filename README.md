@@ -93,9 +93,9 @@ Each figure names the make target that measured it. The targets are the customer
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
 | worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +49.2 ps, total 0 ps, worst on the table address into the defect cache's tag compares, 320,736 cells, 149 macros; synthesis's own estimate of the layout leaves 142 ps, on the same path (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
 | worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, total 0 ps, 193,201 cells, 113 macros; synthesis's own estimate of the layout leaves 50 ps | `make synth SYNTH_TOP=bs_ldpc_decoder` |
-| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +644.3 / +61.2 ps, BC +1,083.8 / +16.1 ps, 0 DRC, 0 unrouted, 52,830 cells (7,410 hold buffers) and 18 macros, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
-| whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +318.3 / +37.0 ps, BC +530.0 / +6.6 ps, 0 DRC, 0 unrouted, 273,864 cells (2,865 hold buffers) and 33 macros in 48,927 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
-| one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout | at least 0 ps, clean, proved | WC +1,221.0 / +44.9 ps, BC +1,334.0 / +16.0 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
+| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +644.3 / +61.2 ps, BC +1,083.8 / +16.1 ps, 0 DRC, 0 unrouted, 52,830 cells (7,410 hold buffers) and 18 macros, routed netlist proved equal to the RTL, laid out on the RTL before the defect cache served waiting owners oldest first, which the slot buffer does not contain | `make pnr` (build `slot_buffer_z256`) |
+| whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +383.8 / +37.8 ps, BC +578.3 / +7.4 ps, 0 DRC, 0 unrouted, 270,974 cells (2,438 hold buffers) and 33 macros in 48,685 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
+| one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout | at least 0 ps, clean, proved | WC +1,221.0 / +44.9 ps, BC +1,334.0 / +16.0 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL, laid out on the RTL before the oldest-first change, which the RAM does not contain | `make pnr` (build `ram_app_z16`) |
 | line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.7%, 60 of 60 cover points | `make test` then `make coverage` |
 | synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out, and on its routed netlist | `make gate-sim` |
 | formal proofs at small sizes | every listed proof passes | 20 of 20 pass, 15 full proofs, 4 bounded and 1 cover run (see the test plan); the learner's list proofs decide at 4 slots only (missed, see the known issues) | `make formal` |
