@@ -31,7 +31,7 @@
 
 /* CONSTANTS */
 #define BS_ID_VALUE             0x42534C44u
-#define BS_VERSION_VALUE        0x00010000u /* 1.0 */
+#define BS_VERSION_VALUE        0x00010000u /* release 1.0 */
 #define BS_JOB_QUEUE_DEPTH      16u
 #define BS_CPL_QUEUE_DEPTH      16u
 #define BS_MATRIX_ENTRIES       640u
