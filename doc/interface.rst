@@ -136,11 +136,11 @@ Reset
 
 The first cycle after reset is the cycle that begins at the last rising edge at which ``rst_n`` is sampled low. It is the first cycle that is not a reset cycle, and every register holds its reset value in it.
 
-After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry or output packet. Firmware must reload and commit the matrix before it submits jobs.
+After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry, and an output packet in progress is cut without its remaining beats, its status beat and ``TLAST``. Firmware must reload and commit the matrix before it submits jobs.
 
 The block raises ``sense_flush_req`` in the first cycle after reset. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic, and so does the rest of a packet that was cut by the reset). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must lower ``sense_flush_ack`` in the cycle after it samples ``sense_flush_req`` low. ``STATUS.SENSE_FLUSHED`` is clear from the first cycle after reset until the cycle in which ``sense_flush_req`` drops, and set from then on. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
 
-The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
+The output stream follows the AXI4-Stream reset rule, so the sink must be reset together with the block. The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
 
 APB registers
 -------------
