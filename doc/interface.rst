@@ -289,7 +289,7 @@ Reset ends a transfer without a response and without any effect, in whichever of
      - ``LLR_TABLE``
      - RW
      - yes
-     - table of page type t (0 to 3) and read mode m (0 hard, 1 2-bit, 2 3-bit), entry i in bits [4i+3:4i]
+     - table of page type t (0 to 3) and read mode m (0 hard, 1 2-bit, 2 3-bit), entry i in bits [4i+3:4i] with i from 0 to 1 for hard, 0 to 3 for 2-bit and 0 to 7 for 3-bit tables, the other bits reserved
    * - 0x100 + 4 n
      - ``STAT``
      - RO

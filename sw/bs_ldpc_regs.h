@@ -158,6 +158,7 @@
 #define BS_MODE_SOFT3   2u
 
 /* LLR_TABLE, entry i in bits 4i+3:4i, 4-bit two's complement from -7 to 7 */
+/* entries 0 to 1 of hard, 0 to 3 of 2-bit and 0 to 7 of 3-bit tables, other bits reserved */
 #define BS_LLR_ENTRY_SHIFT(i)  (4u * (i))
 #define BS_LLR_ENTRY_MASK(i)   (0xFu << BS_LLR_ENTRY_SHIFT(i))
 #define BS_LLR_HARD_RESET      0x000000C4u
