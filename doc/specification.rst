@@ -88,7 +88,7 @@ A job names a tag, a key (die, block, page and codeword), a page type, a first a
      - 3-bit table, limit ``SOFT3``
    * - mask-assisted
      - none when the job holds a 3-bit read, else 3-bit soft
-     - 3-bit table with the stuck-cell mask, limit ``MASK``
+     - 3-bit table with the stuck-cell mask, limit ``MASK``, also when the planes are decoded with the mask off
 
 Slots
 ~~~~~
