@@ -127,7 +127,7 @@ The receiver takes the sense data stream and writes each accepted packet into th
 - A packet is matched on its first beat. It is accepted when its identifier equals {slot, generation} of an armed slot. Otherwise, and always when the slot field is 3, every beat up to and including its ``TLAST`` is dropped, and ``TID_DROPS`` counts the packet once.
 - Beat b of an accepted packet writes plane b div 288 (H, S1, S2), block column (b mod 288) div 2, lanes 128 (b mod 2) to 128 (b mod 2) + 127. A packet is expected to carry 288, 576 or 864 beats for hard, 2-bit and 3-bit reads.
 - A ``TLAST`` before the expected last beat ends the read as truncated. The planes are left partly written.
-- A packet that has no ``TLAST`` on its expected last beat ends the read as overrun. The beats after the expected last one are dropped up to the ``TLAST``, and the read ends when that ``TLAST`` arrives.
+- A packet that has no ``TLAST`` on its expected last beat ends the read as overrun. The beats after the expected last one are dropped up to the ``TLAST``, and the read ends when that ``TLAST`` arrives unless the timer ends it first as timed out.
 - Each armed slot has a timer, cleared when the slot is armed and at every beat taken for its packet, including the dropped beats of an overrun. When ``SENSE_TIMEOUT`` cycles pass without such a beat, the read ends as timed out and the slot is disarmed. The rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. A packet that arrives later finds the identifier retired and is dropped and counted.
 - On the first read of a job, D is written zero. On every later read, D is set where the new H bit differs from the H bit of the previous read: D = D | (H_old ^ H_new). Planes are written a whole 256-bit word at a time, so a read that ends early leaves the words it completed updated and the rest as they were. The job then ends with an error, so those planes are never used.
 - Only H of a first read is counted for the erased check, and only a read that ends without error can be erased.
