@@ -493,7 +493,7 @@ Each job produces exactly one completion entry, pushed after its output packet h
      - the learner updated the codeword's defect entry
    * - [23]
      - defect bad
-     - the lookup of the job's mask step found its entry dropped or DRAM answered an error
+     - a MASK_BAD result of the job's lookup arrived before the slot asked the output formatter for the job's packet, whatever step the job ended in
    * - [31:24]
      - reserved
      - zero
@@ -648,7 +648,7 @@ Requests that meet
    * - a defect lookup still waiting on the scheduler's port when its job ends, and a lookup of the slot's next job
      - the old lookup is held until the cache takes it and is then dropped with no result, and the next lookup of the slot is offered two cycles after that at the earliest
    * - a MASK_BAD result of a job whose 3-bit decode passed while the lookup was still live
-     - the defect-bad flag is set when the result arrived before the job's status beat, the order is free
+     - the defect-bad flag is set when the result arrived before the slot asked for the data packet after the CRC-32 check, and is clear otherwise. That cycle is not seen at the ports, so the order is free
    * - a lookup while the learner holds the line and has not started its commit
      - the lookup sees the old entry, except on a rebuild line, where it waits for the write response
    * - a prefetch of an entry whose fill or write-back is in flight

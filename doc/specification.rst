@@ -112,7 +112,7 @@ The mask step decodes this job's own 3-bit planes with the stuck-cell mask of th
 - When a job whose last step is mask-assisted or whose learn enable is set is taken, the scheduler sends a prefetch for its key, so that the entry is usually in the cache before it is needed. A prefetch has no result.
 - When the 3-bit read of a job whose last step is mask-assisted is loaded into the request register, the scheduler sends a lookup for the job's key, tagged with the request's {slot, generation}. This read is either the read of the 3-bit step or the read of a job that starts at the mask step. No later read of the job follows it, so the tag stays current until the job leaves its slot.
 - The lookup is live from then until its result arrives or the job leaves the slot. The cache drops every lookup it holds for a slot, wherever it waits, in any cycle in which that slot's live bit is low, and reports nothing for it. A slot's live bit is low for at least one cycle between two jobs. A lookup can still wait on the scheduler's port when its job leaves, and it stays there until the cache takes it. The scheduler sends no request of a slot until the cycle after the port's request of that slot is taken, so a stale lookup always finds its slot not live in the cycle after it is taken, and the cache drops it before the slot's next lookup can arrive. The cache therefore never holds two lookups of one slot, and a generation that has wrapped cannot match a stale lookup. The cache writes the M plane of a slot only while the lookup with that slot's current generation is live, judged on the live bit of the same cycle, and the scheduler ignores a result presented in the cycle its job leaves the slot, so a stale lookup never touches another job's planes (DR8).
-- The result is MASK_BUILT when the entry is present and holds at least one promoted position among its used slots, and the M plane then holds exactly those positions. It is MASK_NONE when there is no entry or no promoted position, and MASK_BAD when the entry was dropped by its checks or DRAM answered an error. MASK_BAD sets the job's defect-bad flag.
+- The result is MASK_BUILT when the entry is present and holds at least one promoted position among its used slots, and the M plane then holds exactly those positions. It is MASK_NONE when there is no entry or no promoted position, and MASK_BAD when the entry was dropped by its checks or DRAM answered an error. MASK_BAD sets the job's defect-bad flag when it arrives before the slot asks the output formatter for the job's packet. A later result is not reported, so the status beat and the completion entry always agree.
 - A job that fails its 3-bit decode, or whose 3-bit decode fails the CRC-32, moves to the mask step. On MASK_BUILT the slot is ready at once and decodes the same planes with the mask. On MASK_NONE or MASK_BAD the mask step is skipped, because the planes have already failed unmasked, and the job completes as uncorrectable. Its completion reports step 3 with the iteration count of the 3-bit decode. While the result is outstanding the slot waits for it.
 - A job that starts at the mask step first issues a 3-bit read. Its slot is ready when the read has ended and the result has arrived. On MASK_BUILT it decodes with the mask, otherwise it decodes the planes with the mask off, because they have not failed unmasked yet.
 - The mask-applied flag of a completion is set when the job's last decode used the mask.
