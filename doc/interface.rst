@@ -136,11 +136,11 @@ Reset
 
 The first cycle after reset is the cycle that begins at the last rising edge at which ``rst_n`` is sampled low. It is the first cycle that is not a reset cycle, and every register holds its reset value in it.
 
-After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry or output packet. Firmware must reload and commit the matrix before it submits jobs.
+After reset every register holds its reset value, both queues are empty, every statistic is zero, the matrix is not valid and its contents are unspecified, and no job exists. A job that was queued or active when reset was asserted is lost without a completion entry, and an output packet in progress is cut without its remaining beats, its status beat and ``TLAST``. Firmware must reload and commit the matrix before it submits jobs.
 
-The block raises ``sense_flush_req`` in the first cycle after reset. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic, and so does the rest of a packet that was cut by the reset). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must then lower ``sense_flush_ack``. ``STATUS.SENSE_FLUSHED`` is clear from the first cycle after reset until the cycle in which ``sense_flush_req`` drops, and set from then on. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
+The block raises ``sense_flush_req`` in the first cycle after reset. Until the flush ends the block issues no sense request and accepts and drops every sense beat (each dropped packet counts in the TID-drop statistic, and so does the rest of a packet that was cut by the reset). The flash channel controller answers by raising ``sense_flush_ack`` once it holds no request issued before the flush and has delivered or cancelled every packet of such a request. The block drops ``sense_flush_req`` in the cycle after it samples ``sense_flush_ack`` high, and the flush has ended. The controller must lower ``sense_flush_ack`` in the cycle after it samples ``sense_flush_req`` low. ``STATUS.SENSE_FLUSHED`` is clear from the first cycle after reset until the cycle in which ``sense_flush_req`` drops, and set from then on. This handshake exists because request identifiers restart after reset, so a late packet of an old request could otherwise match a new request.
 
-The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
+The output stream follows the AXI4-Stream reset rule, so the sink must be reset together with the block. The DRAM port follows the AXI4 reset rule: the interconnect and the DRAM slave must be reset together with the block. A response that arrives for no outstanding transaction is accepted and dropped.
 
 APB registers
 -------------
@@ -289,7 +289,7 @@ Reset ends a transfer without a response and without any effect, in whichever of
      - ``LLR_TABLE``
      - RW
      - yes
-     - table of page type t (0 to 3) and read mode m (0 hard, 1 2-bit, 2 3-bit), entry i in bits [4i+3:4i]
+     - table of page type t (0 to 3) and read mode m (0 hard, 1 2-bit, 2 3-bit), entry i in bits [4i+3:4i] with i from 0 to 1 for hard, 0 to 3 for 2-bit and 0 to 7 for 3-bit tables, the other bits reserved
    * - 0x100 + 4 n
      - ``STAT``
      - RO
@@ -493,7 +493,7 @@ Each job produces exactly one completion entry, pushed after its output packet h
      - the learner updated the codeword's defect entry
    * - [23]
      - defect bad
-     - the lookup of the job's mask step found its entry dropped or DRAM answered an error
+     - a MASK_BAD result of the job's lookup arrived before the slot asked the output formatter for the job's packet, whatever step the job ended in
    * - [31:24]
      - reserved
      - zero
@@ -648,7 +648,7 @@ Requests that meet
    * - a defect lookup still waiting on the scheduler's port when its job ends, and a lookup of the slot's next job
      - the old lookup is held until the cache takes it and is then dropped with no result, and the next lookup of the slot is offered two cycles after that at the earliest
    * - a MASK_BAD result of a job whose 3-bit decode passed while the lookup was still live
-     - the defect-bad flag is set when the result arrived before the job's status beat, the order is free
+     - the defect-bad flag is set when the result arrived before the slot asked for the data packet after the CRC-32 check, and is clear otherwise. That cycle is not seen at the ports, so the order is free
    * - a lookup while the learner holds the line and has not started its commit
      - the lookup sees the old entry, except on a rebuild line, where it waits for the write response
    * - a prefetch of an entry whose fill or write-back is in flight
