@@ -51,6 +51,19 @@ set_input_delay -clock clk_ports -min $early_input $data_inputs
 set_output_delay -clock clk_ports -max [expr {$clock_period * 0.2}] [all_outputs]
 set_output_delay -clock clk_ports -min $early_output [all_outputs]
 
+# PORT DRIVE AND LOAD
+# Every input but the clock is driven by a small buffer of the neighbour, and every output drives
+# the input of such a buffer at the end of a wire across the die. The die is taken as that of the
+# whole block at Z = 256, whose 134,158 um2 of cells and macros after synthesis at the layout's 40 %
+# utilization make a square of about 580 um a side. The wire has the platform's capacitance of
+# signal wire, and the pin the buffer's input capacitance at the fast corner, the larger of the two.
+set port_buffer BUFx2_ASAP7_75t_R
+set die_side 580                ;# um
+set wire_capacitance 0.173      ;# fF per um
+set receiver_pin 0.58           ;# fF
+set_driving_cell -lib_cell $port_buffer -pin Y $data_inputs
+set_load [expr {$receiver_pin + $die_side * $wire_capacitance}] [all_outputs]
+
 # APB
 # The bridge decodes the address and muxes the read data of its other slaves after its own flops,
 # so 40 % of the period is left to it in both directions.
