@@ -76,6 +76,16 @@ the reset synchronizer hang on the same clock tree as the block's registers, so 
 ``clk_ports`` the tree's arrival at the registers at every step. Timed against the clock's source
 instead, every input path needs the whole tree depth as hold padding.
 
+Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, and every output carries a load of
+100.9 fF. The port delays give the wire across the die its share of the period, but without a
+driver and a load an input is timed with an ideal edge and an output cell drives nothing, so every
+port path looks better than it is. The load is the input pin of the same buffer (0.58 fF, its
+figure at BC, which is the larger) and 580 um of wire at the platform's 0.173 fF/um for signal
+wire. 580 um is the side of a square die that holds the whole block at Z = 256, 134,158 um\ :sup:`2`
+of cells and macros after synthesis, at the layout's 40 % utilization. The SDC names the buffer
+without its library, and each corner's mode times it with that corner's library (at ``raddr[0]`` of
+``ram_app_z16`` the input slew is 17.2 ps at WC and 8.4 ps at BC).
+
 Setup keeps a clock uncertainty of 50 ps, and hold has its own of 20 ps. A hold check compares a
 launch and a capture on the same clock edge, so period jitter does not apply to it, and after the
 clock tree is built the skew is in the propagated clock. With 50 ps at hold, every register that
@@ -132,10 +142,11 @@ Results
 -------
 
 Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out
-again on the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
-``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores. The two unit builds do not
-contain the cache. They were laid out in the earlier run of ``make pnr`` on the RTL before that
-change, on one core each beside ``top_z16``, by the same per-build step that ``make pnr`` runs.
+on the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
+``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores, before the ports had a
+driving cell and a load. The two unit builds were laid out on the current RTL with the driving cells
+and loads, each by ``make pnr`` with ``PNR_BUILDS`` set to that build alone, side by side on three
+cores (``slot_buffer_z256``) and one (``ram_app_z16``). Neither contains the cache.
 Slacks are worst slacks after the final extraction, in ps.
 
 .. list-table::
@@ -157,17 +168,17 @@ Slacks are worst slacks after the final extraction, in ps.
      - 0, 0
      - synthesized netlist proved unit by unit, routed netlist proved equal to it
    * - ``slot_buffer_z256``
-     - +644.3
-     - +61.2
-     - +1,083.8
-     - +16.1
+     - +690.3
+     - +73.0
+     - +1,115.6
+     - +22.2
      - 0, 0
      - routed netlist proved equal to the RTL
    * - ``ram_app_z16``
-     - +1,221.0
-     - +44.9
-     - +1,334.0
-     - +16.0
+     - +1,136.9
+     - +19.5
+     - +1,278.2
+     - +8.4
      - 0, 0
      - routed netlist proved equal to the RTL
 
@@ -193,20 +204,20 @@ standard cells and macros against the core.
      - 48,685 (42 %)
      - 29 min, 4 min
    * - ``slot_buffer_z256``
-     - 37,469, 18
-     - 52,830
-     - 7,410
-     - 56,839 (26 %)
-     - 30 min, 1 min
+     - 37,468, 18
+     - 53,440
+     - 7,676
+     - 57,198 (26 %)
+     - 5 min, 9 s
    * - ``ram_app_z16``
      - 306, 4
-     - 1,176
-     - 310
-     - 1,259 (32 %)
-     - 5 min, 9 s
+     - 1,066
+     - 200
+     - 1,264 (32 %)
+     - 86 s, 2 s
 
-The machine was shared, with a load of 20 to 30 on its eight cores for most of the earlier run and
-26 to 37 during the layout of ``top_z16``, so the times are a guide only.
+The machine was shared, with a load of 26 to 37 on its eight cores during the layout of
+``top_z16`` and 13 to 18 during the unit builds, so the times are a guide only.
 
 ``top_z16`` synthesizes with a worst setup slack of +66.6 ps in synthesis' own estimate, from the
 learner's scan (``probe_next_q``) to the read data registers of a slot-buffer plane RAM. On the RTL
@@ -221,10 +232,18 @@ them, with 2 more hold buffers. After global route, 129 ends failed hold and 1,3
 added. Detailed routing ended with no violation, and the repair on the extracted routes added
 nothing.
 
-The slot buffer's tree reaches its registers at 497.0 to 536.1 ps at WC and 289.5 to 332.9 ps at
-BC. Hold repair added 2,534 buffers after the tree, 4,085 after global route and 791 on the
+The slot buffer's tree reaches its registers at 335.9 to 376.4 ps at WC and 191.7 to 231.7 ps at
+BC. Hold repair added 2,365 buffers after the tree, 3,994 after global route and 1,317 on the
 extracted routes, against 47,968 in its last layout before the hold uncertainty and the mode for
 each corner.
+
+The SDC sets no slew limit at the outputs, and the library's limit of 320 ps applies to cell pins
+only, so the router leaves slow edges at some output ports. In ``slot_buffer_z256`` 646 output ports
+exceed 320 ps at WC, the worst 764 ps at ``dec_read_port.rdata[246]``, and 179 at BC, the worst 687
+ps at the same port. Along the crowded pin edges the output buffers of the worst of them stand
+about 90 um inside the die, and the whole load hangs on the far end of that wire. The worst output
+port of ``ram_app_z16`` reaches 262 ps. No cell pin exceeds its slew or capacitance limit in either
+build.
 
 Proofs of ``top_z16``
 ---------------------
