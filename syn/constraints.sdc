@@ -64,6 +64,13 @@ set receiver_pin 0.58           ;# fF
 set_driving_cell -lib_cell $port_buffer -pin Y $data_inputs
 set_load [expr {$receiver_pin + $die_side * $wire_capacitance}] [all_outputs]
 
+# The receiving buffer's input allows at most 320 ps of transition at both corners, as every cell
+# input of the library does. An output port takes no limit from the library, so without this line
+# the edge at the far end of the wire is neither checked nor repaired. The inputs need none, because
+# each is checked against the slew and load limits of its driving cell.
+set receiver_max_transition 320 ;# ps
+set_max_transition $receiver_max_transition [all_outputs]
+
 # APB
 # The bridge decodes the address and muxes the read data of its other slaves after its own flops,
 # so 40 % of the period is left to it in both directions.
