@@ -47,9 +47,44 @@ def count_drc(path):
     return count
 
 
+LIMIT_KINDS = {"max slew": ("transition", "Slew", "ps"), "max capacitance": ("capacitance", "Cap", "fF")}
+LIMIT_ROW = re.compile(rf"(\S+)\s+({NUMBER})\s+({NUMBER})\s+({NUMBER})\s+\(VIOLATED\)")
+
+
+def read_limits(path, corner):
+    """Pins and ports over their maximum transition or capacitance in one corner's report."""
+    violations = {"transition": [], "capacitance": []}
+    kind = None
+    started = False
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        stripped = line.strip()
+        if not stripped:
+            continue
+        words = stripped.split()
+        row = LIMIT_ROW.fullmatch(stripped)
+        if not started:
+            if words != ["limits", corner]:
+                raise ValueError(f"{path}:{number}: expected 'limits {corner}', found '{line}'")
+            started = True
+        elif stripped in LIMIT_KINDS:
+            kind = LIMIT_KINDS[stripped]
+        elif kind and words == ["Pin", "Limit", kind[1], "Slack"]:
+            pass
+        elif kind and re.fullmatch(r"-+", stripped):
+            pass
+        elif kind and row:
+            violations[kind[0]].append((row.group(1), float(row.group(3)), kind[2]))
+        else:
+            raise ValueError(f"{path}:{number}: cannot parse '{line}'")
+    if not started:
+        raise ValueError(f"{path}: empty report")
+    return violations
+
+
 def main():
     parser = argparse.ArgumentParser(
-        description="Fails a finished layout on negative slack, unrouted nets or DRC violations.")
+        description="Fails a finished layout on negative slack, unrouted nets, DRC violations or "
+                    "pins over their maximum transition or capacitance.")
     parser.add_argument("reports", type=Path, help="the flow's report folder of one build")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
     parser.add_argument("--summary", type=Path, help="file for the figures, one a line")
@@ -60,6 +95,8 @@ def main():
         slack, unrouted, routed = read_checks(args.reports / "6_checks.rpt", args.corners)
         route_drc = count_drc(args.reports / "5_route_drc.rpt")
         final_drc = count_drc(args.reports / "6_final_drc.rpt")
+        limits = {corner: read_limits(args.reports / f"6_limits_{corner}.rpt", corner)
+                  for corner in args.corners}
     except (OSError, ValueError) as error:
         print(f"check_layout: {error}", file=sys.stderr)
         return 1
@@ -72,6 +109,14 @@ def main():
     lines.append(f"unrouted nets: {unrouted}")
     lines.append(f"router DRC violations: {route_drc}")
     lines.append(f"final DRC violations: {final_drc}")
+    for corner in args.corners:
+        for kind, violations in limits[corner].items():
+            line = f"max {kind} violations {corner}: {len(violations)}"
+            if violations:
+                pin, value, unit = violations[0]
+                line += f", worst {pin} at {value:.1f} {unit}"
+                failures.append(f"max {kind} violations at {corner}")
+            lines.append(line)
     if unrouted or not routed:
         failures.append("unrouted nets")
     if route_drc or final_drc:

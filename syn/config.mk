@@ -75,6 +75,6 @@ export POST_MACRO_PLACE_TCL = $(REPO_ROOT)/syn/macro_pin_access.tcl
 export POST_CTS_TCL = $(REPO_ROOT)/syn/cts_repair.tcl
 
 # CHECKS
-# The hook reports each corner's slack, the unrouted nets and the router's DRC count after the final
-# extraction.
+# The hook reports each corner's slack and its pins over their transition or capacitance limit, the
+# unrouted nets and the router's DRC count after the final extraction.
 export POST_FINAL_REPORT_TCL = $(REPO_ROOT)/syn/final_checks.tcl

@@ -33,5 +33,16 @@ puts $report "unrouted_nets $unrouted"
 puts $report "design_is_routed [design_is_routed]"
 close $report
 
+# SLEW AND CAPACITANCE LIMITS
+# Pins and ports over their maximum transition or capacitance, one report for each corner. A clean
+# corner reports nothing, so each file starts with its corner's name.
+foreach corner $::timing_corners {
+  set file $::env(REPORTS_DIR)/6_limits_$corner.rpt
+  set handle [open $file w]
+  puts $handle "limits $corner"
+  close $handle
+  report_check_types -scenes $corner -max_slew -max_capacitance -violators -digits 1 >> $file
+}
+
 # DRC OF THE FINAL LAYOUT
 drt::check_drc -output_file $::env(REPORTS_DIR)/6_final_drc.rpt
