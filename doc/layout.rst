@@ -50,6 +50,8 @@ A build passes when all of these hold:
 - every net is routed and the router reports no DRC violation, and a DRC of the final layout finds
   none either
 - the worst setup and hold slack are at least 0 at both corners, after the final extraction
+- no pin or port exceeds its maximum transition or capacitance at either corner, after the final
+  extraction
 - the routed netlist is proved equal to the RTL of the build. For a build with kept units this is
   done in two steps: each kept unit of the synthesized netlist against its own RTL, with the kept
   units below it and the macros as boxes, then the routed netlist against the synthesized one,
@@ -59,9 +61,11 @@ A build passes when all of these hold:
   (``make gate-sim``)
 
 ``syn/final_checks.tcl`` runs after the flow's final report and writes the slack of each corner and
-the unrouted net count, then runs the DRC. ``syn/check_layout.py`` reads these reports and the
-router's own DRC report and fails the build on a violation, a missing report or a line it cannot
-parse. Each build leaves its figures in ``build/pnr/NAME/summary.txt``.
+the unrouted net count, then a report for each corner of every pin and port over its transition or
+capacitance limit, then runs the DRC. ``syn/check_layout.py`` reads these reports and the router's
+own DRC report and fails the build on a violation, a missing report or a line it cannot parse. Each
+build leaves its figures in ``build/pnr/NAME/summary.txt``, with the count of transition and
+capacitance violations of each corner.
 
 The unit proofs are one-way: every start state of the netlist must act as one of the source.
 Where the source of a unit holds an x (a read past the end of an array or an open constant, as the
@@ -84,7 +88,14 @@ figure at BC, which is the larger) and 580 um of wire at the platform's 0.173 fF
 wire. 580 um is the side of a square die that holds the whole block at Z = 256, 134,158 um\ :sup:`2`
 of cells and macros after synthesis, at the layout's 40 % utilization. The SDC names the buffer
 without its library, and each corner's mode times it with that corner's library (at ``raddr[0]`` of
-``ram_app_z16`` the input slew is 17.2 ps at WC and 8.4 ps at BC).
+``ram_app_z16`` the input slew is 20.4 ps at WC and 9.4 ps at BC).
+
+Every output also carries a maximum transition of 320 ps, the limit that the library gives every
+cell input at both corners and so the receiving buffer's. The library's limits apply to cell pins
+and not to ports. Without the SDC's limit the edge at the far end of an output wire is neither
+checked nor repaired, and an output buffer placed far inside the die drives the whole load through
+that wire. The inputs need no limit of their own, because each input port is checked against its
+driving cell's limits, 320 ps of transition and 92.16 fF of load.
 
 Setup keeps a clock uncertainty of 50 ps, and hold has its own of 20 ps. A hold check compares a
 launch and a capture on the same clock edge, so period jitter does not apply to it, and after the
@@ -141,12 +152,13 @@ macros stay in ``top_z16``.
 Results
 -------
 
-Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out
-on the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
+Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out on
+the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
 ``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores, before the ports had a
-driving cell and a load. The two unit builds were laid out on the current RTL with the driving cells
-and loads, each by ``make pnr`` with ``PNR_BUILDS`` set to that build alone, side by side on three
-cores (``slot_buffer_z256``) and one (``ram_app_z16``). Neither contains the cache.
+driving cell, a load and a transition limit, and before the checks of transition and capacitance.
+The two unit builds were laid out on the current RTL with the driving cells, loads and output
+transition limit, each by ``make pnr`` with ``PNR_BUILDS`` set to that build alone, side by side on
+three cores (``slot_buffer_z256``) and one (``ram_app_z16``). Neither contains the cache.
 Slacks are worst slacks after the final extraction, in ps.
 
 .. list-table::
@@ -168,17 +180,17 @@ Slacks are worst slacks after the final extraction, in ps.
      - 0, 0
      - synthesized netlist proved unit by unit, routed netlist proved equal to it
    * - ``slot_buffer_z256``
-     - +690.3
-     - +73.0
-     - +1,115.6
-     - +22.2
+     - +896.2
+     - +44.9
+     - +1,216.4
+     - +9.2
      - 0, 0
      - routed netlist proved equal to the RTL
    * - ``ram_app_z16``
-     - +1,136.9
-     - +19.5
-     - +1,278.2
-     - +8.4
+     - +1,147.1
+     - +27.6
+     - +1,275.4
+     - +6.3
      - 0, 0
      - routed netlist proved equal to the RTL
 
@@ -205,19 +217,19 @@ standard cells and macros against the core.
      - 29 min, 4 min
    * - ``slot_buffer_z256``
      - 37,468, 18
-     - 53,440
-     - 7,676
-     - 57,198 (26 %)
-     - 5 min, 9 s
+     - 52,068
+     - 4,980
+     - 57,269 (26 %)
+     - 5 min, 10 s
    * - ``ram_app_z16``
      - 306, 4
-     - 1,066
-     - 200
-     - 1,264 (32 %)
-     - 86 s, 2 s
+     - 1,166
+     - 279
+     - 1,271 (33 %)
+     - 103 s, 2 s
 
 The machine was shared, with a load of 26 to 37 on its eight cores during the layout of
-``top_z16`` and 13 to 18 during the unit builds, so the times are a guide only.
+``top_z16`` and 9 to 15 during the unit builds, so the times are a guide only.
 
 ``top_z16`` synthesizes with a worst setup slack of +66.6 ps in synthesis' own estimate, from the
 learner's scan (``probe_next_q``) to the read data registers of a slot-buffer plane RAM. On the RTL
@@ -232,18 +244,30 @@ them, with 2 more hold buffers. After global route, 129 ends failed hold and 1,3
 added. Detailed routing ended with no violation, and the repair on the extracted routes added
 nothing.
 
-The slot buffer's tree reaches its registers at 335.9 to 376.4 ps at WC and 191.7 to 231.7 ps at
-BC. Hold repair added 2,365 buffers after the tree, 3,994 after global route and 1,317 on the
+The slot buffer's tree reaches its registers at 385.1 to 420.9 ps at WC and 223.2 to 258.7 ps at
+BC. Hold repair added 1,189 buffers after the tree, 3,791 after global route and none on the
 extracted routes, against 47,968 in its last layout before the hold uncertainty and the mode for
 each corner.
 
-The SDC sets no slew limit at the outputs, and the library's limit of 320 ps applies to cell pins
-only, so the router leaves slow edges at some output ports. In ``slot_buffer_z256`` 646 output ports
-exceed 320 ps at WC, the worst 764 ps at ``dec_read_port.rdata[246]``, and 179 at BC, the worst 687
-ps at the same port. Along the crowded pin edges the output buffers of the worst of them stand
-about 90 um inside the die, and the whole load hangs on the far end of that wire. The worst output
-port of ``ram_app_z16`` reaches 262 ps. No cell pin exceeds its slew or capacitance limit in either
-build.
+No pin or port of either unit build exceeds its transition or capacitance limit at either corner.
+The slowest edges at the ports are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Build
+     - Output, WC
+     - Output, BC
+     - Input, WC
+   * - ``slot_buffer_z256``
+     - 311.5 ps (``drain_port.rdata[1512]``)
+     - 252.5 ps (``learn_port.rdata[733]``)
+     - 156.6 ps, 19.4 fF (``rx_port.wdata[475]``)
+   * - ``ram_app_z16``
+     - 187.8 ps (``rdata[18]``)
+     - 107.8 ps (``rdata[7]``)
+     - 70.8 ps, 8.7 fF (``wdata[13]``)
 
 Proofs of ``top_z16``
 ---------------------
