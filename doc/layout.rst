@@ -50,6 +50,8 @@ A build passes when all of these hold:
 - every net is routed and the router reports no DRC violation, and a DRC of the final layout finds
   none either
 - the worst setup and hold slack are at least 0 at both corners, after the final extraction
+- no pin or port exceeds its maximum transition or capacitance at either corner, after the final
+  extraction
 - the routed netlist is proved equal to the RTL of the build. For a build with kept units this is
   done in two steps: each kept unit of the synthesized netlist against its own RTL, with the kept
   units below it and the macros as boxes, then the routed netlist against the synthesized one,
@@ -59,9 +61,11 @@ A build passes when all of these hold:
   (``make gate-sim``)
 
 ``syn/final_checks.tcl`` runs after the flow's final report and writes the slack of each corner and
-the unrouted net count, then runs the DRC. ``syn/check_layout.py`` reads these reports and the
-router's own DRC report and fails the build on a violation, a missing report or a line it cannot
-parse. Each build leaves its figures in ``build/pnr/NAME/summary.txt``.
+the unrouted net count, then a report for each corner of every pin and port over its transition or
+capacitance limit, then runs the DRC. ``syn/check_layout.py`` reads these reports and the router's
+own DRC report and fails the build on a violation, a missing report or a line it cannot parse. Each
+build leaves its figures in ``build/pnr/NAME/summary.txt``, with the count of transition and
+capacitance violations of each corner.
 
 The unit proofs are one-way: every start state of the netlist must act as one of the source.
 Where the source of a unit holds an x (a read past the end of an array or an open constant, as the
@@ -75,6 +79,23 @@ Port delays are given against ``clk_ports``, a virtual copy of ``clk``. The neig
 the reset synchronizer hang on the same clock tree as the block's registers, so the layout gives
 ``clk_ports`` the tree's arrival at the registers at every step. Timed against the clock's source
 instead, every input path needs the whole tree depth as hold padding.
+
+Every input but ``clk`` is driven by a ``BUFx2_ASAP7_75t_R``, and every output carries a load of
+100.9 fF. The port delays give the wire across the die its share of the period, but without a
+driver and a load an input is timed with an ideal edge and an output cell drives nothing, so every
+port path looks better than it is. The load is the input pin of the same buffer (0.58 fF, its
+figure at BC, which is the larger) and 580 um of wire at the platform's 0.173 fF/um for signal
+wire. 580 um is the side of a square die that holds the whole block at Z = 256, 134,158 um\ :sup:`2`
+of cells and macros after synthesis, at the layout's 40 % utilization. The SDC names the buffer
+without its library, and each corner's mode times it with that corner's library (at ``raddr[0]`` of
+``ram_app_z16`` the input slew is 20.4 ps at WC and 9.4 ps at BC).
+
+Every output also carries a maximum transition of 320 ps, the limit that the library gives every
+cell input at both corners and so the receiving buffer's. The library's limits apply to cell pins
+and not to ports. Without the SDC's limit the edge at the far end of an output wire is neither
+checked nor repaired, and an output buffer placed far inside the die drives the whole load through
+that wire. The inputs need no limit of their own, because each input port is checked against its
+driving cell's limits, 320 ps of transition and 92.16 fF of load.
 
 Setup keeps a clock uncertainty of 50 ps, and hold has its own of 20 ps. A hold check compares a
 launch and a capture on the same clock edge, so period jitter does not apply to it, and after the
@@ -131,11 +152,13 @@ macros stay in ``top_z16``.
 Results
 -------
 
-Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out
-again on the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
-``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores. The two unit builds do not
-contain the cache. They were laid out in the earlier run of ``make pnr`` on the RTL before that
-change, on one core each beside ``top_z16``, by the same per-build step that ``make pnr`` runs.
+Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out on
+the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
+``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores, before the ports had a
+driving cell, a load and a transition limit, and before the checks of transition and capacitance.
+The two unit builds were laid out on the current RTL with the driving cells, loads and output
+transition limit, each by ``make pnr`` with ``PNR_BUILDS`` set to that build alone, side by side on
+three cores (``slot_buffer_z256``) and one (``ram_app_z16``). Neither contains the cache.
 Slacks are worst slacks after the final extraction, in ps.
 
 .. list-table::
@@ -157,17 +180,17 @@ Slacks are worst slacks after the final extraction, in ps.
      - 0, 0
      - synthesized netlist proved unit by unit, routed netlist proved equal to it
    * - ``slot_buffer_z256``
-     - +644.3
-     - +61.2
-     - +1,083.8
-     - +16.1
+     - +896.2
+     - +44.9
+     - +1,216.4
+     - +9.2
      - 0, 0
      - routed netlist proved equal to the RTL
    * - ``ram_app_z16``
-     - +1,221.0
-     - +44.9
-     - +1,334.0
-     - +16.0
+     - +1,147.1
+     - +27.6
+     - +1,275.4
+     - +6.3
      - 0, 0
      - routed netlist proved equal to the RTL
 
@@ -193,20 +216,20 @@ standard cells and macros against the core.
      - 48,685 (42 %)
      - 29 min, 4 min
    * - ``slot_buffer_z256``
-     - 37,469, 18
-     - 52,830
-     - 7,410
-     - 56,839 (26 %)
-     - 30 min, 1 min
+     - 37,468, 18
+     - 52,068
+     - 4,980
+     - 57,269 (26 %)
+     - 5 min, 10 s
    * - ``ram_app_z16``
      - 306, 4
-     - 1,176
-     - 310
-     - 1,259 (32 %)
-     - 5 min, 9 s
+     - 1,166
+     - 279
+     - 1,271 (33 %)
+     - 103 s, 2 s
 
-The machine was shared, with a load of 20 to 30 on its eight cores for most of the earlier run and
-26 to 37 during the layout of ``top_z16``, so the times are a guide only.
+The machine was shared, with a load of 26 to 37 on its eight cores during the layout of
+``top_z16`` and 9 to 15 during the unit builds, so the times are a guide only.
 
 ``top_z16`` synthesizes with a worst setup slack of +66.6 ps in synthesis' own estimate, from the
 learner's scan (``probe_next_q``) to the read data registers of a slot-buffer plane RAM. On the RTL
@@ -221,10 +244,30 @@ them, with 2 more hold buffers. After global route, 129 ends failed hold and 1,3
 added. Detailed routing ended with no violation, and the repair on the extracted routes added
 nothing.
 
-The slot buffer's tree reaches its registers at 497.0 to 536.1 ps at WC and 289.5 to 332.9 ps at
-BC. Hold repair added 2,534 buffers after the tree, 4,085 after global route and 791 on the
+The slot buffer's tree reaches its registers at 385.1 to 420.9 ps at WC and 223.2 to 258.7 ps at
+BC. Hold repair added 1,189 buffers after the tree, 3,791 after global route and none on the
 extracted routes, against 47,968 in its last layout before the hold uncertainty and the mode for
 each corner.
+
+No pin or port of either unit build exceeds its transition or capacitance limit at either corner.
+The slowest edges at the ports are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Build
+     - Output, WC
+     - Output, BC
+     - Input, WC
+   * - ``slot_buffer_z256``
+     - 311.5 ps (``drain_port.rdata[1512]``)
+     - 252.5 ps (``learn_port.rdata[733]``)
+     - 156.6 ps, 19.4 fF (``rx_port.wdata[475]``)
+   * - ``ram_app_z16``
+     - 187.8 ps (``rdata[18]``)
+     - 107.8 ps (``rdata[7]``)
+     - 70.8 ps, 8.7 fF (``wdata[13]``)
 
 Proofs of ``top_z16``
 ---------------------
