@@ -17,6 +17,7 @@ module bs_job_scheduler (
   import bs_sched_pkg::*;
 
   localparam int unsigned ORDER_LEVEL_W = $clog2(NUM_SLOTS + 1);
+  localparam logic [GEN_W-1:0] FIRST_GEN = GEN_W'(1);
 
   // The case functions assign a result and return it at the end, because coverage counts no arm
   // that returns directly.
@@ -100,6 +101,7 @@ module bs_job_scheduler (
   slot_t slot_next [NUM_SLOTS];
   logic [NUM_SLOTS-1:0] slot_free;
   logic [NUM_SLOTS-1:0] slot_sense_wait;
+  logic [NUM_SLOTS-1:0] slot_request_due;
   logic [NUM_SLOTS-1:0] slot_lookup_due;
   logic [NUM_SLOTS-1:0] slot_prefetch_due;
   logic [NUM_SLOTS-1:0] slot_learning;
@@ -125,6 +127,15 @@ module bs_job_scheduler (
   key_t learn_key;
   page_type_e learn_page_type;
   read_mode_e learn_mode;
+
+  // GENERATION CHOICE
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] next_gen_q;  // generation of the slot's next request
+  logic [NUM_SLOTS-1:0] next_checked_q;  // next_blocked_q belongs to next_gen_q
+  logic [NUM_SLOTS-1:0] next_blocked_q;
+  logic [NUM_SLOTS-1:0] next_blocked;
+  logic [NUM_SLOTS-1:0] next_free;
+  logic [NUM_SLOTS-1:0] gen_skip;
+  logic [NUM_SLOTS-1:0] gen_step;
 
   // SENSE PORT
   logic flushing_q;
@@ -228,7 +239,7 @@ module bs_job_scheduler (
     learn_mode = READ_HARD;
     for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
       if (req_load_slot == SLOT_W'(slot)) begin
-        load_gen = slot_q[slot].gen;
+        load_gen = next_gen_q[slot];
         load_key = slot_q[slot].job.key;
         load_page_type = slot_q[slot].job.page_type;
         load_step = slot_q[slot].step;
@@ -280,6 +291,34 @@ module bs_job_scheduler (
   assign take = job.job_valid && job.job_ready;
   assign take_slot = lowest(slot_free);
 
+  // GENERATION CHOICE
+  // A waiting slot steps its next generation past every value whose packet is still owed after a
+  // timeout, and past its last generation. The owed bit is looked up a cycle ahead and registered,
+  // so a skip takes two cycles and the request load sees only a flag. A skip also needs the bit
+  // still set, so a late packet that starts in between is not passed over.
+  for (genvar slot = 0; slot < NUM_SLOTS; slot++) begin : g_next_gen
+    assign next_blocked[slot] = rx.owed[slot][next_gen_q[slot]] ||
+        (next_gen_q[slot] == slot_q[slot].gen);
+    assign next_free[slot] = next_checked_q[slot] && !next_blocked_q[slot];
+    assign gen_skip[slot] = slot_sense_wait[slot] && next_checked_q[slot] &&
+        next_blocked_q[slot] && next_blocked[slot];
+    assign gen_step[slot] = gen_skip[slot] || (req_load && (req_load_slot == SLOT_W'(slot)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        next_gen_q[slot]     <= FIRST_GEN;
+        next_checked_q[slot] <= 1'b0;
+        next_blocked_q[slot] <= 1'b0;
+      end else begin
+        next_checked_q[slot] <= !gen_step[slot];
+        next_blocked_q[slot] <= next_blocked[slot];
+        if (gen_step[slot]) begin
+          next_gen_q[slot] <= next_gen_q[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
   // SENSE REQUEST
   // The request sits in its own register so that the port holds it stable until accepted. The
   // receiver is armed in the cycle of acceptance, before any beat of the packet can arrive. The
@@ -287,8 +326,9 @@ module bs_job_scheduler (
   // transitions, so the register loads only while empty and req_slot_q still names the accepted
   // slot in that cycle.
   assign req_accept = sense_req.req_valid && sense_req.req_ready;
-  assign req_load = !req_valid_q && (slot_sense_wait != '0);
-  assign req_load_slot = lowest(slot_sense_wait);
+  assign slot_request_due = slot_sense_wait & next_free;
+  assign req_load = !req_valid_q && (slot_request_due != '0);
+  assign req_load_slot = lowest(slot_request_due);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -303,7 +343,7 @@ module bs_job_scheduler (
   always_ff @(posedge clk) begin
     if (req_load) begin
       req_slot_q      <= req_load_slot;
-      req_gen_q       <= load_gen + 1'b1;
+      req_gen_q       <= load_gen;
       req_key_q       <= load_key;
       req_page_type_q <= load_page_type;
       req_mode_q      <= read_mode(load_step);
@@ -518,7 +558,7 @@ module bs_job_scheduler (
         SLOT_SENSE_WAIT: begin
           if (req_load && (req_load_slot == SLOT_W'(slot))) begin
             slot_next[slot].state = SLOT_SENSE_HELD;
-            slot_next[slot].gen = slot_q[slot].gen + 1'b1;
+            slot_next[slot].gen = next_gen_q[slot];
             slot_next[slot].read_mode = read_mode(slot_q[slot].step);
             // The lookup replaces a prefetch that has not gone out yet.
             if (lookup_read(slot_q[slot].step, slot_q[slot].job.last_step)) begin

@@ -1,4 +1,4 @@
-// Arming of sense receive per slot and the end of each read.
+// Arming of sense receive per slot, the end of each read and the identifiers still owed.
 interface bs_rx_if;
   import bs_pkg::*;
 
@@ -15,6 +15,9 @@ interface bs_rx_if;
   status_e           done_status;  // OK, TRUNCATED, OVERRUN or TIMEOUT
   logic              done_erased;  // first read only
 
+  // OWED IDENTIFIERS
+  logic [NUM_SLOTS-1:0][(1 << GEN_W)-1:0] owed;  // timed out before the first beat, packet due
+
   modport scheduler(
       output arm_valid,
       output arm_slot,
@@ -24,7 +27,8 @@ interface bs_rx_if;
       input done_valid,
       input done_slot,
       input done_status,
-      input done_erased
+      input done_erased,
+      input owed
   );
   modport receiver(
       input arm_valid,
@@ -35,6 +39,7 @@ interface bs_rx_if;
       output done_valid,
       output done_slot,
       output done_status,
-      output done_erased
+      output done_erased,
+      output owed
   );
 endinterface

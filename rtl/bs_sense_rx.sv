@@ -26,6 +26,7 @@ module bs_sense_rx
   localparam logic [PLANE_W-1:0] HARD_PLANE = PLANE_W'(PLANE_H);
   localparam logic [NUM_PLANES-1:0] MASK_H = NUM_PLANES'(1) << PLANE_H;
   localparam logic [NUM_PLANES-1:0] MASK_D = NUM_PLANES'(1) << PLANE_D;
+  localparam int unsigned GEN_COUNT = 1 << GEN_W;
 
   typedef enum logic [1:0] {
     PKT_IDLE,     // waiting for the first beat of a packet
@@ -373,6 +374,41 @@ module bs_sense_rx
       read_end[index] = timeout[index] || (packet_end && beat_slot == SLOT_W'(index));
     end
   end
+
+  // OWED IDENTIFIERS
+  // A read that times out before the first beat of its packet leaves its identifier owed, and the
+  // scheduler issues no owed generation. The late packet then matches no armed slot, and its first
+  // beat clears the bit.
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_q;
+  logic [NUM_SLOTS-1:0]                packet_open;  // packet of the slot started, not ended
+  logic [NUM_SLOTS-1:0]                owed_set;
+  logic [NUM_SLOTS-1:0]                owed_clear;
+
+  always_comb begin
+    for (int index = 0; index < NUM_SLOTS; index++) begin
+      packet_open[index] = (packet_q == PKT_ACCEPT || packet_q == PKT_OVERRUN) &&
+          packet_slot_q == SLOT_W'(index);
+      owed_set[index] = timeout[index] && !packet_open[index];
+      owed_clear[index] = tid_drop && in_tid_q.slot == SLOT_W'(index);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owed_q <= '0;
+    end else begin
+      for (int index = 0; index < NUM_SLOTS; index++) begin
+        if (owed_clear[index]) begin
+          owed_q[index][in_tid_q.gen] <= 1'b0;
+        end
+        if (owed_set[index]) begin
+          owed_q[index][gen_q[index]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rx.owed = owed_q;
 
   // WORD QUEUE
   word_t [WORD_DEPTH-1:0] word_q;
