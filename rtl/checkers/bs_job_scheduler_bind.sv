@@ -30,6 +30,7 @@ bind bs_job_scheduler bs_job_scheduler_checker #(
     .arm_gen         (rx.arm_gen),
     .rx_done_valid   (rx.done_valid),
     .rx_done_slot    (rx.done_slot),
+    .owed            (rx.owed),
     .start_valid     (dec.start_valid),
     .start_ready     (dec.start_ready),
     .start_slot      (dec.start_slot),

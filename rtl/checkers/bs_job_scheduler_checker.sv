@@ -37,6 +37,7 @@ module bs_job_scheduler_checker
     input logic [ GEN_W-1:0] arm_gen,
     input logic              rx_done_valid,
     input logic [SLOT_W-1:0] rx_done_slot,
+    input logic [NUM_SLOTS-1:0][(1 << GEN_W)-1:0] owed,
 
     input logic              start_valid,
     input logic              start_ready,
@@ -237,10 +238,6 @@ module bs_job_scheduler_checker
   assert property (arm_valid |-> !armed_q[arm_slot])
   else $error("slot %0d armed twice", arm_slot);
 
-  generation_steps :
-  assert property (arm_valid |-> arm_gen == GEN_W'(last_gen_q[arm_slot] + 1'b1))
-  else $error("slot %0d armed with generation %0d", arm_slot, arm_gen);
-
   read_end_when_armed :
   assert property (rx_done_valid |-> armed_q[rx_done_slot])
   else $error("read end for slot %0d, which is not armed", rx_done_slot);
@@ -269,6 +266,51 @@ module bs_job_scheduler_checker
   armed_matches_table :
   assert property (armed_q == (in_reading | accepted_slot))
   else $error("armed slots %b, reading slots %b", armed_q, in_reading);
+
+  // GENERATIONS
+  // A slot's request never repeats its last generation, and it passes over only generations that
+  // were owed at some time since the last request of the slot was accepted. Its own generation is
+  // never owed while it is offered.
+  localparam int unsigned GEN_COUNT = 1 << GEN_W;
+
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_seen_q;
+  logic [GEN_COUNT-1:0] arm_seen;
+  logic [GEN_COUNT-1:0] arm_passed;  // generations after the last one and before the arm's
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      if (!rst_n || (arm_valid && arm_slot == SLOT_W'(index))) begin
+        owed_seen_q[index] <= '0;
+      end else begin
+        owed_seen_q[index] <= owed_seen_q[index] | owed[index];
+      end
+    end
+  end
+
+  always_comb begin
+    logic [GEN_W-1:0] last;
+    logic [GEN_W-1:0] distance;
+    last = '0;
+    arm_seen = '0;
+    for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      if (arm_slot == SLOT_W'(index)) begin
+        arm_seen = owed_seen_q[index] | owed[index];
+        last = last_gen_q[index];
+      end
+    end
+    for (int unsigned gen = 0; gen < GEN_COUNT; gen++) begin
+      distance = GEN_W'(gen) - last;
+      arm_passed[gen] = distance != '0 && distance < GEN_W'(arm_gen - last);
+    end
+  end
+
+  generation_steps :
+  assert property (arm_valid |-> arm_gen != last_gen_q[arm_slot] && (arm_passed & ~arm_seen) == '0)
+  else $error("slot %0d armed with generation %0d", arm_slot, arm_gen);
+
+  request_not_owed :
+  assert property (req_valid |-> 32'(req_tid.slot) < NUM_SLOTS && !owed[req_tid.slot][req_tid.gen])
+  else $error("sense request with identifier 0x%02h, whose packet is still owed", req_tid);
 
   // SENSE REQUEST REGISTER
   // Exactly one slot is held from the load of its request to the cycle after its acceptance, so
@@ -390,6 +432,13 @@ module bs_job_scheduler_checker
     assert property (slot_gen[index] == slot[index].gen)
     else $error("slot_gen of slot %0d disagrees with the slot table", index);
   end
+
+  // The lookup of a live slot carries the generation of the request it was loaded with.
+  lookup_of_issued_generation :
+  assert property (lookup_valid && !lookup_prefetch && 32'(lookup_tid.slot) < NUM_SLOTS &&
+      slot_live[lookup_tid.slot] |->
+      lookup_tid.gen == slot[lookup_tid.slot].gen)
+  else $error("lookup of slot %0d with generation %0d", lookup_tid.slot, lookup_tid.gen);
 
   mask_result_clears_live :
   assert property (result_live |=> !slot_live[$past(result_tid.slot)])

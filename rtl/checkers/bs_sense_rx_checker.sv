@@ -28,6 +28,10 @@ module bs_sense_rx_checker
     input logic [  NUM_SLOTS-1:0][TIMEOUT_W-1:0] timer,
     input logic [  TIMEOUT_W-1:0]                timer_limit,
     input logic [  NUM_SLOTS-1:0]                timeout,
+    input logic [  NUM_SLOTS-1:0][(1 << GEN_W)-1:0] owed,
+    input logic                                  packet_start,  // first beat of an accepted packet
+    input logic                                  first_drop,  // first beat of a dropped packet
+    input tid_t                                  first_tid,
     input logic                                  dropping,     // packet state drops every beat
     input logic                                  in_advance,
     input logic                                  word_push,
@@ -190,6 +194,59 @@ module bs_sense_rx_checker
         !armed[index] || 32'(idle_q) <= 32'(timer_limit) + STALL_MARGIN)
     else $error("read of slot %0d still armed %0d cycles after its last beat", index, idle_q);
   end
+
+  // OWED IDENTIFIERS
+  // The identifier of a read that times out before its packet has started is owed until the first
+  // beat of that packet, which is dropped. Nothing else sets or clears an owed bit.
+  localparam int unsigned GEN_COUNT = 1 << GEN_W;
+
+  logic [NUM_SLOTS-1:0]                started_q;  // packet of the armed read has started
+  logic [NUM_SLOTS-1:0][    GEN_W-1:0] armed_gen_q;
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_before_q;
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_due_q;  // bit set by a timeout in the last cycle
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] paid_q;  // bit cleared by a first beat in the last cycle
+
+  always_ff @(posedge clk) begin
+    for (int index = 0; index < NUM_SLOTS; index++) begin
+      if (arm_valid && arm_slot == SLOT_W'(index)) begin
+        armed_gen_q[index] <= arm_gen;
+      end
+      if (!rst_n) begin
+        started_q[index]     <= 1'b0;
+        owed_before_q[index] <= '0;
+        owed_due_q[index]    <= '0;
+        paid_q[index]        <= '0;
+      end else begin
+        if (arm_valid && arm_slot == SLOT_W'(index)) begin
+          started_q[index] <= 1'b0;
+        end else if (packet_start && first_tid.slot == SLOT_W'(index)) begin
+          started_q[index] <= 1'b1;
+        end
+        owed_before_q[index] <= owed[index];
+        owed_due_q[index] <= (timeout[index] && !started_q[index]) ?
+            GEN_COUNT'(1) << armed_gen_q[index] : '0;
+        paid_q[index] <= (first_drop && first_tid.slot == SLOT_W'(index)) ?
+            GEN_COUNT'(1) << first_tid.gen : '0;
+      end
+    end
+  end
+
+  for (genvar index = 0; index < NUM_SLOTS; index++) begin : g_owed
+    owed_set_by_timeout :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (owed[index] & ~owed_before_q[index]) == (owed_due_q[index] & ~owed_before_q[index]))
+    else $error("owed bits of slot %0d set to %h", index, owed[index]);
+
+    owed_cleared_by_first_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (owed_before_q[index] & ~owed[index]) == (paid_q[index] & owed_before_q[index]))
+    else $error("owed bits of slot %0d cleared to %h", index, owed[index]);
+  end
+
+  owed_packet_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      packet_start |-> 32'(first_tid.slot) < NUM_SLOTS && !owed[first_tid.slot][first_tid.gen])
+  else $error("packet 0x%02h accepted while its identifier is owed", first_tid);
 
   // QUEUES
   word_queue_no_overflow :
