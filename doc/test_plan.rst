@@ -396,6 +396,8 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - two learning jobs on one codeword wait for or hold the learner
    * - ``bs_job_scheduler_cover.meet_mask_bad_after_pass``
      - MASK_BAD for a live lookup whose job passed its 3-bit decode
+   * - ``bs_job_scheduler_cover.generation_skipped``
+     - a slot waiting to send a request steps past a generation whose packet is still owed
    * - ``bs_apb_regs_cover.meet_submit_full``
      - ``JOB_SUBMIT`` with the job queue full
    * - ``bs_apb_regs_cover.meet_pop_empty``
@@ -424,6 +426,8 @@ The cover points are cover properties in ``dv/cover``, bound into the units next
      - a packet whose identifier matches no outstanding read is dropped
    * - ``bs_sense_rx_cover.meet_late_packet``
      - the dropped packet carries the identifier of a read that timed out
+   * - ``bs_sense_rx_cover.late_packet_clears_owed``
+     - the first beat of a late packet clears its owed identifier
    * - ``bs_ldpc_top_cover.meet_beat_in_flush``
      - a sense beat taken before the reset flush has ended
    * - ``bs_dec_term_cover.term_early``

@@ -19,7 +19,8 @@ module bs_job_scheduler_cover
     input logic          drain_done_crc_ok,
     input logic          result_valid,
     input tid_t          result_tid,
-    input mask_outcome_e result_outcome
+    input mask_outcome_e result_outcome,
+    input logic [NUM_SLOTS-1:0] gen_skip
 );
 
   // STEP OUTCOMES
@@ -96,6 +97,10 @@ module bs_job_scheduler_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       crc_done && drain_done_crc_ok && drain_slot.step == STEP_MASK);
 
+  // A request passes over a generation whose packet is still owed.
+  generation_skipped :
+  cover property (@(posedge clk) disable iff (!rst_n) gen_skip != '0);
+
   // JOBS THAT MEET
   logic same_codeword;
   logic same_tag;
@@ -158,5 +163,6 @@ bind bs_job_scheduler bs_job_scheduler_cover u_job_scheduler_cover (
     .drain_done_crc_ok(drain.done_crc_ok),
     .result_valid     (defect.result_valid),
     .result_tid       (defect.result_tid),
-    .result_outcome   (defect.result_outcome)
+    .result_outcome   (defect.result_outcome),
+    .gen_skip         (gen_skip)
 );

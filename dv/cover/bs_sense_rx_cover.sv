@@ -9,7 +9,8 @@ module bs_sense_rx_cover
     input logic                            tid_drop,
     input tid_t                            in_tid,
     input logic [NUM_SLOTS-1:0]            timeout,
-    input logic [NUM_SLOTS-1:0][GEN_W-1:0] gen
+    input logic [NUM_SLOTS-1:0][GEN_W-1:0] gen,
+    input logic [NUM_SLOTS-1:0][(1 << GEN_W)-1:0] owed
 );
 
   // TIMED-OUT READS
@@ -46,6 +47,11 @@ module bs_sense_rx_cover
   cover property (@(posedge clk) disable iff (!rst_n)
       tid_drop && timed_out_q[in_tid.slot] && timed_out_gen_q[in_tid.slot] == in_tid.gen);
 
+  // The late packet of a read that timed out before its first beat.
+  late_packet_clears_owed :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      tid_drop && 32'(in_tid.slot) < NUM_SLOTS && owed[in_tid.slot][in_tid.gen]);
+
 endmodule
 
 bind bs_sense_rx bs_sense_rx_cover u_sense_rx_cover (
@@ -56,5 +62,6 @@ bind bs_sense_rx bs_sense_rx_cover u_sense_rx_cover (
     .tid_drop     (tid_drop),
     .in_tid       (in_tid_q),
     .timeout      (timeout),
-    .gen          (gen_q)
+    .gen          (gen_q),
+    .owed         (owed_q)
 );
