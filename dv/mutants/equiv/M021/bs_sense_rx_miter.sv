@@ -87,6 +87,7 @@ module bs_sense_rx_miter
         (u_gold.mode_q == u_gate.mode_q) &&
         (u_gold.timer_q == u_gate.timer_q) &&
         (u_gold.pending_q == u_gate.pending_q) &&
+        (u_gold.owed_q == u_gate.owed_q) &&
         (u_gold.end_status_q == u_gate.end_status_q) &&
         (u_gold.timer_limit_q == u_gate.timer_limit_q) &&
         (u_gold.in_valid_q == u_gate.in_valid_q) &&
@@ -165,6 +166,7 @@ module bs_sense_rx_miter
       assert (rx_gold.done_slot == rx_gate.done_slot);
       assert (rx_gold.done_status == rx_gate.done_status);
       assert (rx_gold.done_erased == rx_gate.done_erased);
+      assert (rx_gold.owed == rx_gate.owed);
       assert (slot_gold.en == slot_gate.en);
       assert (slot_gold.we == slot_gate.we);
       assert (slot_gold.slot == slot_gate.slot);
