@@ -663,25 +663,25 @@ Full proofs use abc pdr or k-induction and hold at every depth. Bounded proofs a
      - full, k-induction at depth 4
      - ``masked_lane_enters_zero`` (block checker)
      - passes
-   * - receiver, decoder and formatter own a slot exactly while its state says so, one of each at a time, queues match the states, the learner starts only for an owed run after a successful decode whose CRC-32 passed, completions wait for the learner, no shared unit waits while a slot is ready for it
+   * - receiver, decoder and formatter own a slot exactly while its state says so, one of each at a time, no sense request carries an owed identifier, a slot's generation passes over only generations owed since its last request was accepted, queues match the states, the learner starts only for an owed run after a successful decode whose CRC-32 passed, completions wait for the learner, no shared unit waits while a slot is ready for it
      - ``bs_job_scheduler``, 3 slots, keys, tags and iteration counts held at zero
      - full, k-induction at depth 4 with lemmas
-     - ``armed_matches_table``, ``decoding_matches_table``, ``draining_matches_table``, ``arm_only_when_idle``, ``generation_steps``, ``one_decode_per_slot``, ``one_drain_per_slot``, ``dispatch_of_ready_slot``, ``drain_of_waiting_slot``, ``ready_queue_matches``, ``completion_queue_matches``, ``drain_requests_match``, ``live_only_in_use``, ``learn_start_owed``, ``learn_start_after_success``, ``learn_one_run``, ``learn_before_completion``, ``decoder_never_waits``, ``formatter_never_waits``, ``completion_offered``
+     - ``armed_matches_table``, ``decoding_matches_table``, ``draining_matches_table``, ``arm_only_when_idle``, ``generation_steps``, ``request_not_owed``, ``one_decode_per_slot``, ``one_drain_per_slot``, ``dispatch_of_ready_slot``, ``drain_of_waiting_slot``, ``ready_queue_matches``, ``completion_queue_matches``, ``drain_requests_match``, ``live_only_in_use``, ``learn_start_owed``, ``learn_start_after_success``, ``learn_one_run``, ``learn_before_completion``, ``decoder_never_waits``, ``formatter_never_waits``, ``completion_offered``
      - passes
-   * - no second lookup of a slot while one is outstanding
+   * - no second lookup of a slot while one is outstanding, and a live slot's lookup carries the generation of its request
      - ``bs_job_scheduler``, 3 slots
      - full, pdr
-     - ``one_lookup_per_slot``
+     - ``one_lookup_per_slot``, ``lookup_of_issued_generation``
      - passes
    * - completion entries in the order the packets ended
      - ``bs_job_scheduler``, 3 slots
      - bounded, 20 cycles
      - ``completion_of_packet``, ``completion_in_packet_order``
      - passes
-   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), its timer stays in range, and an ended read is reported within 8 cycles (the checker allows 64) while the scheduler arms only a slot with no read from arm to report
+   * - a stalled read ends within ``SENSE_TIMEOUT`` cycles, counted from its last beat and leaving out cycles in which the receiver holds a beat back (one cycle tighter than the checker), its timer stays in range, an ended read is reported within 8 cycles (the checker allows 64), and an identifier is owed exactly from a timeout before its packet started to that packet's first beat, which is dropped, while the scheduler arms only a slot with no read from arm to report and no owed identifier
      - ``bs_sense_rx``, Z = 128, ``SENSE_TIMEOUT`` 1 to 3
      - bounded, 30 cycles
-     - ``stalled_read_ends``, ``timer_bounded``, ``report_in_time``
+     - ``stalled_read_ends``, ``timer_bounded``, ``report_in_time``, ``owed_set_by_timeout``, ``owed_cleared_by_first_beat``, ``owed_packet_dropped``
      - passes
    * - no entry address in two miss registers or in two lines of a set, no valid line's address in a miss register, no read ID reused while its burst is in flight, one write at a time, with the scheduler's lookups and the whole learner port driven
      - ``bs_defect_cache``, 2 sets of 2 ways, 2 miss registers, line RAM read data free
@@ -830,7 +830,7 @@ The scheduler is assumed to send no lookup whose tid is already in the tag stage
 
 The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat) and leaves out the cycles in which the expander's line read is refused. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The proofs of the cache's lines and miss registers are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
-The scheduler's ownership group is proved by k-induction at depth 4. Its harness asserts, in the same group, the lemmas that make the properties inductive: the reset values in the first cycle after a reset, the request register against the slot in its sense-held state and against the generation trackers, the ready and completion queues entry by entry against the slot states and the packet ranks, the order matrices of the formatter and the learner as a strict order among pending slots, no defect request due in a free slot, and the learner hand-off trackers against the slot states. The lemmas include the order task's ``completion_of_packet``, which is therefore proved in full, while the order task itself stays bounded. The earlier pdr form took 1,009 s in the last CI, and the present form passes in 10 s. A run of the pdr form on this machine, under a load average of up to 46 from other work, had not decided after 37 minutes (32 minutes of CPU) and was stopped. The dispatch fault of the table above still fails the proof, as does a request whose generation is not advanced, and a bounded run of the harness finds the two faults at cycle 10 and cycle 4. A cover run of the harness reaches a learner start, a completion taken with two packets ended and a dispatch with two slots queued.
+The scheduler's ownership group is proved by k-induction at depth 4. Its harness asserts, in the same group, the lemmas that make the properties inductive: the reset values in the first cycle after a reset, the request register against the slot in its sense-held state and against the generation trackers, the next generation of a slot that does not wait to send a request, the generations a slot has passed over against the owed bits seen since its last arm, the ready and completion queues entry by entry against the slot states and the packet ranks, the order matrices of the formatter and the learner as a strict order among pending slots, no defect request due in a free slot, and the learner hand-off trackers against the slot states. The lemmas include the order task's ``completion_of_packet``, which is therefore proved in full, while the order task itself stays bounded. The earlier pdr form took 1,009 s in the last CI, and the present form passes in 10 s. A run of the pdr form on this machine, under a load average of up to 46 from other work, had not decided after 37 minutes (32 minutes of CPU) and was stopped. The dispatch fault of the table above still fails the proof, as does a request whose generation is not advanced, and a bounded run of the harness finds the two faults at cycle 10 and cycle 4. A cover run of the harness reaches a learner start, a completion taken with two packets ended and a dispatch with two slots queued.
 
 Running the tests in CI
 -----------------------

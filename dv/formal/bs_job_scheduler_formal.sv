@@ -21,6 +21,7 @@ module bs_job_scheduler_formal
     input logic [SLOT_W-1:0] rx_done_slot,
     input status_e           rx_done_status,
     input logic              rx_done_erased,
+    input logic [NUM_SLOTS-1:0][(1 << GEN_W)-1:0] owed,
 
     input logic              start_ready,
     input logic              dec_done_valid,
@@ -64,6 +65,7 @@ module bs_job_scheduler_formal
   assign rx.done_slot          = rx_done_slot;
   assign rx.done_status        = rx_done_status;
   assign rx.done_erased        = rx_done_erased;
+  assign rx.owed               = owed;
   assign dec.start_ready       = start_ready;
   assign dec.done_valid        = dec_done_valid;
   assign dec.done_slot         = dec_done_slot;
@@ -235,6 +237,43 @@ module bs_job_scheduler_formal
     end
   end
 
+  // OWED IDENTIFIERS
+  // The receiver sets an owed bit only for the generation of a slot's armed read, and clears it at
+  // any time.
+  localparam int unsigned GEN_COUNT = 1 << GEN_W;
+
+  // Generations strictly after the first and before the second, in the order they are issued.
+  function automatic logic [GEN_COUNT-1:0] between(logic [GEN_W-1:0] first, logic [GEN_W-1:0] last);
+    logic [GEN_W-1:0] span;
+    logic [GEN_W-1:0] distance;
+    span = last - first;
+    for (int unsigned gen = 0; gen < GEN_COUNT; gen++) begin
+      distance = GEN_W'(gen) - first;
+      between[gen] = distance != '0 && distance < span;
+    end
+  endfunction
+
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_before_q;
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_allowed_q;
+  logic [NUM_SLOTS-1:0][GEN_COUNT-1:0] owed_seen_q;  // since the slot's last arm
+  logic [GEN_COUNT-1:0] arm_passed;
+  logic [GEN_COUNT-1:0] arm_seen;
+
+  assign arm_passed = between(last_gen_q[rx.arm_slot], rx.arm_gen);
+  assign arm_seen = owed_seen_q[rx.arm_slot] | owed[rx.arm_slot];
+
+  always_ff @(posedge clk) begin
+    owed_before_q <= owed;
+    for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+      owed_allowed_q[index] <= armed_q[index] ? GEN_COUNT'(1) << last_gen_q[index] : '0;
+      if (!rst_n || (rx.arm_valid && rx.arm_slot == SLOT_W'(index))) begin
+        owed_seen_q[index] <= '0;
+      end else begin
+        owed_seen_q[index] <= owed_seen_q[index] | owed[index];
+      end
+    end
+  end
+
   // PACKET ORDER
   // A slot whose packet has ended ranks behind every slot whose packet ended before it and whose
   // completion entry has not been taken yet.
@@ -302,6 +341,13 @@ module bs_job_scheduler_formal
       assume (!result_valid || owed_q[result_tid.slot]);
       assume (!flush_ack || sense_req.flush_req);
     end
+    if (!out_of_reset_q) begin
+      assume (owed == '0);
+    end else begin
+      for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
+        assume ((owed[index] & ~owed_before_q[index] & ~owed_allowed_q[index]) == '0);
+      end
+    end
   end
 
   // PROPERTIES
@@ -323,7 +369,11 @@ module bs_job_scheduler_formal
 
       assert (!rx.arm_valid || !armed_q[rx.arm_slot]);  // arm_only_when_idle
       // generation_steps
-      assert (!rx.arm_valid || rx.arm_gen == GEN_W'(last_gen_q[rx.arm_slot] + 1'b1));
+      assert (!rx.arm_valid ||
+              (rx.arm_gen != last_gen_q[rx.arm_slot] && (arm_passed & ~arm_seen) == '0));
+      // request_not_owed
+      assert (!sense_req.req_valid || (32'(sense_req.req_tid.slot) < NUM_SLOTS &&
+                                       !owed[sense_req.req_tid.slot][sense_req.req_tid.gen]));
       assert (!dispatch || !decoding_q[dec.start_slot]);  // one_decode_per_slot
       assert (!command || !draining_q[drain.cmd_slot]);  // one_drain_per_slot
       // armed_matches_table
@@ -352,6 +402,11 @@ module bs_job_scheduler_formal
       // one_lookup_per_slot
       assert (!(defect.lookup_valid && lookup_ready && !defect.lookup_prefetch) ||
               !owed_q[defect.lookup_tid.slot]);
+      // lookup_of_issued_generation
+      assert (!(defect.lookup_valid && !defect.lookup_prefetch &&
+                32'(defect.lookup_tid.slot) < NUM_SLOTS &&
+                defect.slot_live[defect.lookup_tid.slot]) ||
+              defect.lookup_tid.gen == slot[defect.lookup_tid.slot].gen);
     end
 
     if (checking && GROUP == 2) begin
@@ -393,6 +448,7 @@ module bs_job_scheduler_formal
     if (rst_n && !out_of_reset_q && GROUP == 0) begin
       for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
         assert (slot[index].state == SLOT_FREE && slot[index].gen == '0 && last_gen_q[index] == '0);
+        assert (u_scheduler.next_gen_q[index] == GEN_W'(1) && !u_scheduler.next_checked_q[index]);
       end
       assert (!request_held && armed_q == '0 && decoding_q == '0 && draining_q == '0);
       assert (learn_owed_q == '0 && !learn_running_q && ended_q == '0);
@@ -410,9 +466,20 @@ module bs_job_scheduler_formal
       assert (!request_held || 32'(u_scheduler.req_slot_q) < NUM_SLOTS);
       for (int unsigned index = 0; index < NUM_SLOTS; index++) begin
         assert (in_sense_held[index] == (request_held && u_scheduler.req_slot_q == SLOT_W'(index)));
-        assert (slot[index].gen == GEN_W'(last_gen_q[index] +
-                                          (u_scheduler.req_valid_q &&
-                                           u_scheduler.req_slot_q == SLOT_W'(index))));
+        if (u_scheduler.req_valid_q && u_scheduler.req_slot_q == SLOT_W'(index)) begin
+          assert (slot[index].gen != last_gen_q[index]);
+        end else begin
+          assert (slot[index].gen == last_gen_q[index]);
+        end
+        if (slot[index].state != SLOT_SENSE_WAIT) begin
+          assert (u_scheduler.next_gen_q[index] == GEN_W'(slot[index].gen + 1'b1));
+        end
+        if (u_scheduler.req_valid_q && u_scheduler.req_slot_q == SLOT_W'(index)) begin
+          assert ((between(last_gen_q[index], slot[index].gen) & ~owed_seen_q[index]) == '0);
+        end else if (!request_held || u_scheduler.req_slot_q != SLOT_W'(index)) begin
+          assert ((between(last_gen_q[index], u_scheduler.next_gen_q[index]) & ~owed_seen_q[index])
+                  == '0);
+        end
         assert (!(request_held && u_scheduler.req_slot_q == SLOT_W'(index)) ||
                 u_scheduler.req_gen_q == slot[index].gen);
       end

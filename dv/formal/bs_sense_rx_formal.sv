@@ -14,7 +14,8 @@ module bs_sense_rx_formal
     input logic [ GEN_W-1:0]                    arm_gen,
     input read_mode_e                           arm_mode,
     input logic                                 arm_first,
-    input logic [NUM_PLANES-1:0][Z-1:0]         rdata
+    input logic [NUM_PLANES-1:0][Z-1:0]         rdata,
+    input tid_t                                 watch
 );
 
   localparam int unsigned STALL_MARGIN = 1;  // one less than the checker allows
@@ -58,8 +59,8 @@ module bs_sense_rx_formal
 
   // ENVIRONMENT
   // The configuration is locked while jobs run and SENSE_TIMEOUT is small. The scheduler arms
-  // only a slot that owns no read from its arm to its report (arm_free_slot), and the source holds
-  // a stalled beat (source_holds_beat). The channel controller answers a request at the earliest
+  // only a slot that owns no read from its arm to its report (arm_free_slot), never with an owed
+  // identifier (request_not_owed), and the source holds a stalled beat (source_holds_beat). The channel controller answers a request at the earliest
   // in the cycle after its acceptance, and a packet keeps one TID up to its TLAST.
   cfg_t                  cfg_q;
   logic                  inside_q;
@@ -106,6 +107,7 @@ module bs_sense_rx_formal
     if (rst_n) begin
       assume (!arm_valid ||
               !(owned_q[arm_slot] || u_rx.armed_q[arm_slot] || u_rx.pending_q[arm_slot]));
+      assume (!arm_valid || !u_rx.owed_q[arm_slot][arm_gen]);
       assume (!stalled_q || (s_tvalid && {s_tdata, s_tlast, s_tid} == stalled_beat_q));
       assume (!(arm_valid && s_tvalid && s_tid == {arm_slot, arm_gen}));
       assume (!(inside_q && s_tvalid) || s_tid == packet_tid_q);
@@ -150,6 +152,59 @@ module bs_sense_rx_formal
                 u_rx.timer_q[index] <= u_rx.timer_limit_q);  // timer_bounded
         assert (32'(waiting_q) < REPORT_LIMIT);  // report_in_time
       end
+    end
+  end
+
+  // OWED IDENTIFIERS
+  // Mirrors owed_set_by_timeout, owed_cleared_by_first_beat and owed_packet_dropped for one
+  // watched identifier, which is free and held for the whole run, so the proof covers every
+  // identifier at the cost of one.
+  tid_t                            watch_q;
+  logic                            watch_owed;
+  logic                            watch_owed_q;
+  logic                            watch_due_q;  // set by a timeout in the last cycle
+  logic                            watch_paid_q;  // cleared by a first beat in the last cycle
+  logic [NUM_SLOTS-1:0]            begun_q;  // packet of the armed read has started
+  logic [NUM_SLOTS-1:0][GEN_W-1:0] armed_gen_q;
+  tid_t                            first_tid;
+
+  assign first_tid  = u_rx.in_tid_q;
+  assign watch_owed = u_rx.owed_q[watch.slot][watch.gen];
+
+  always_ff @(posedge clk) begin
+    watch_q <= watch;
+    for (int index = 0; index < NUM_SLOTS; index++) begin
+      if (arm_valid && arm_slot == SLOT_W'(index)) begin
+        armed_gen_q[index] <= arm_gen;
+      end
+      if (!rst_n || (arm_valid && arm_slot == SLOT_W'(index))) begin
+        begun_q[index] <= 1'b0;
+      end else if (u_rx.packet_start && first_tid.slot == SLOT_W'(index)) begin
+        begun_q[index] <= 1'b1;
+      end
+    end
+    if (!rst_n) begin
+      watch_owed_q <= 1'b0;
+      watch_due_q  <= 1'b0;
+      watch_paid_q <= 1'b0;
+    end else begin
+      watch_owed_q <= watch_owed;
+      watch_due_q  <= u_rx.timeout[watch.slot] && !begun_q[watch.slot] &&
+          armed_gen_q[watch.slot] == watch.gen;
+      watch_paid_q <= u_rx.tid_drop && first_tid == watch;
+    end
+  end
+
+  always_comb begin
+    assume (32'(watch.slot) < NUM_SLOTS);
+    if (started_q) begin
+      assume (watch == watch_q);
+    end
+    if (rst_n && started_q) begin
+      // owed_set_by_timeout, owed_cleared_by_first_beat
+      assert (watch_owed == (watch_due_q || (watch_owed_q && !watch_paid_q)));
+      // owed_packet_dropped
+      assert (!(u_rx.packet_start && first_tid == watch) || !watch_owed);
     end
   end
 
