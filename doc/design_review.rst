@@ -40,8 +40,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - DR6
      - A sense request times out, the slot is reused, and the late packet of the old request carries the identifier the new request expects.
      - high
-     - The identifier is {slot, generation}, the generation steps on every request, and a packet whose identifier is not outstanding is dropped.
-     - top test ``flow_timeout``
+     - The identifier is {slot, generation}, and a packet whose identifier is not outstanding is dropped. A read that times out before its packet starts leaves its identifier owed until the first beat of that packet, and the slot's requests skip owed generations, so the late packet cannot match a new read after the generation has wrapped either.
+     - top tests ``flow_timeout``, ``tid_wrap_late`` and ``tid_late_random``
    * - DR7
      - Firmware rewrites part of the matrix after a valid commit, and a queued job runs on a mixed matrix with a column twice in a layer.
      - high

@@ -529,6 +529,8 @@ Sense requests
 
 The block asks the flash channel controller for a read of one codeword with a request on a valid/ready channel. The request holds its fields stable while ``sense_req_valid`` is high and ``sense_req_ready`` low. ``sense_req_valid`` is low in the cycle after every accepted request, so the block offers at most one request every two cycles. The controller answers every request with exactly one packet on the sense data stream, in any order relative to other requests. Packets are not interleaved: once a packet has started, its beats continue until its ``TLAST``.
 
+A read that times out before its packet starts leaves its identifier owed until the first beat of that packet, and the block sends no request with an owed identifier. The generation of a slot's request therefore steps by one from the slot's last request, except that owed generations are skipped and do not appear at the port (specification, section Slots). A skipped generation may be one whose packet started while the slot was stepping past later ones. While the other 63 generations of a slot are all owed, the slot's request waits until one of their packets starts.
+
 A packet carries the planes of the read mode, H first, then S1, then S2, 288 beats a plane (288, 576 or 864 beats). Beat b of a plane holds block column b/2, lanes 0 to 127 for even b and 128 to 255 for odd b, with lane 128 (b mod 2) + i in ``s_sense_tdata[i]``. H is the hard bit of each cell, and S1 and S2 are the soft bits whose meaning the channel model gives. ``s_sense_tid`` must be constant within a packet and equal the request's ``sense_req_tid``. The outcome of a packet that does not match its request is given in the specification (truncation, overrun, timeout and identifier checks).
 
 Output stream
@@ -631,8 +633,8 @@ Requests that meet
      - both run, the completions are told apart only by order
    * - a sense packet whose identifier matches no outstanding request
      - dropped up to its ``TLAST``, ``TID_DROPS`` counts it
-   * - a late packet after its read timed out
-     - the request was retired, so the packet is dropped as above
+   * - a late packet after its read timed out before the packet started
+     - the slot's requests skip its identifier until it starts, also after the generation has wrapped, so the packet is dropped as above
    * - sense beats before the reset flush has ended
      - dropped as above
    * - two lookups of one entry while its fill is in flight

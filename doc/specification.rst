@@ -94,7 +94,7 @@ Slots
 ~~~~~
 
 1. The job at the head of the queue is taken when a slot is free and the reset flush has ended. It gets the lowest-numbered free slot. A job taken never waits for another job.
-2. Every sense request of a slot steps the slot's 6-bit generation number, which is zero after reset, so the first request carries 1. The number wraps from 63 to 0. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted, and the slot starts reading in the next cycle. The request register is loaded only while it is empty, and it stays empty in the cycle after an acceptance, so a new request is offered two cycles after the last one was accepted at the earliest. Defect lookups and prefetches are given under Mask step.
+2. Every sense request of a slot carries a 6-bit generation number. The slot's last generation is zero after reset, and a request carries the next one after it that is not owed (see Sense receiver), so the first request carries 1 and the number wraps from 63 to 0. While a slot waits to send a request, it steps past one owed generation every two cycles. A generation whose late packet starts while the slot is stepping past later ones stays skipped, and when every other generation of the slot is owed, the request waits until a late packet clears one. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted, and the slot starts reading in the next cycle. The request register is loaded only while it is empty, and it stays empty in the cycle after an acceptance, so a new request is offered two cycles after the last one was accepted at the earliest. Defect lookups and prefetches are given under Mask step.
 3. The receiver fills the slot's planes. On the first read of a job it also counts the zero bits of H. A first read that ends without error and counts at most ``ERASED_THRESHOLD`` zero bits completes the job as erased, without a decode. Its completion reports the first step and 0 iterations.
 4. A read that ends with an error (truncated, overrun, timeout) completes the job with that status. The slot is freed after the status packet.
 5. When the read has ended, and for the mask step when the M plane is built, the slot is ready. Ready slots are dispatched to the decoder in the order they became ready.
@@ -128,7 +128,7 @@ The receiver takes the sense data stream and writes each accepted packet into th
 - Beat b of an accepted packet writes plane b div 288 (H, S1, S2), block column (b mod 288) div 2, lanes 128 (b mod 2) to 128 (b mod 2) + 127. A packet is expected to carry 288, 576 or 864 beats for hard, 2-bit and 3-bit reads.
 - A ``TLAST`` before the expected last beat ends the read as truncated. The planes are left partly written.
 - A packet that has no ``TLAST`` on its expected last beat ends the read as overrun. The beats after the expected last one are dropped up to the ``TLAST``, and the read ends when that ``TLAST`` arrives.
-- Each armed slot has a timer, cleared when the slot is armed and at every beat taken for its packet, including the dropped beats of an overrun. When ``SENSE_TIMEOUT`` cycles pass without such a beat, the read ends as timed out and the slot is disarmed. The rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. A packet that arrives later finds the identifier retired and is dropped and counted.
+- Each armed slot has a timer, cleared when the slot is armed and at every beat taken for its packet, including the dropped beats of an overrun. When ``SENSE_TIMEOUT`` cycles pass without such a beat, the read ends as timed out and the slot is disarmed. The rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. When the packet had not started, its identifier is owed, because the controller still has to send it. The receiver keeps the owed generations of every slot, none after reset, and the scheduler issues no owed identifier, so the late packet matches no armed slot however many requests the slot has sent since. It is dropped up to its ``TLAST`` and counted once in ``TID_DROPS``, like any packet that matches no armed slot, and its first beat clears the identifier.
 - On the first read of a job, D is written zero. On every later read, D is set where the new H bit differs from the H bit of the previous read: D = D | (H_old ^ H_new). Planes are written a whole 256-bit word at a time, so a read that ends early leaves the words it completed updated and the rest as they were. The job then ends with an error, so those planes are never used.
 - Only H of a first read is counted for the erased check, and only a read that ends without error can be erased.
 - ``s_sense_tready`` is low only while the receiver cannot write a beat into the slot buffer. In the dropping cases beats are taken without stall.
