@@ -830,7 +830,7 @@ The scheduler is assumed to send no lookup whose tid is already in the tag stage
 
 The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat) and leaves out the cycles in which the expander's line read is refused. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The proofs of the cache's lines and miss registers are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
-The scheduler's ownership group is proved by k-induction at depth 4. Its harness asserts, in the same group, the lemmas that make the properties inductive: the reset values in the first cycle after a reset, the request register against the slot in its sense-held state and against the generation trackers, the next generation of a slot that does not wait to send a request, the generations a slot has passed over against the owed bits seen since its last arm, the ready and completion queues entry by entry against the slot states and the packet ranks, the order matrices of the formatter and the learner as a strict order among pending slots, no defect request due in a free slot, and the learner hand-off trackers against the slot states. The lemmas include the order task's ``completion_of_packet``, which is therefore proved in full, while the order task itself stays bounded. The earlier pdr form took 1,009 s in the last CI, and the present form passes in 10 s. A run of the pdr form on this machine, under a load average of up to 46 from other work, had not decided after 37 minutes (32 minutes of CPU) and was stopped. The dispatch fault of the table above still fails the proof, as does a request whose generation is not advanced, and a bounded run of the harness finds the two faults at cycle 10 and cycle 4. A cover run of the harness reaches a learner start, a completion taken with two packets ended and a dispatch with two slots queued.
+The scheduler's ownership group is proved by k-induction at depth 4. Its harness asserts, in the same group, the lemmas that make the properties inductive: the reset values in the first cycle after a reset, the request register against the slot in its sense-held state and against the generation trackers, the next generation of a slot that does not wait to send a request, the generations a slot has passed over against the owed bits seen since its last arm, the ready and completion queues entry by entry against the slot states and the packet ranks, the order matrices of the formatter and the learner as a strict order among pending slots, no defect request due in a free slot, and the learner hand-off trackers against the slot states. The lemmas include the order task's ``completion_of_packet``, which is therefore proved in full, while the order task itself stays bounded. The earlier pdr form took 1,009 s in the last CI, and the present form passes in 15 s. A run of the pdr form on this machine, under a load average of up to 46 from other work, had not decided after 37 minutes (32 minutes of CPU) and was stopped. The dispatch fault of the table above still fails the proof, as does a request whose generation is not advanced, and a bounded run of the harness finds the two faults at cycle 10 and cycle 4. A cover run of the harness reaches a learner start, a completion taken with two packets ended and a dispatch with two slots queued.
 
 Running the tests in CI
 -----------------------
