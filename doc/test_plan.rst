@@ -826,7 +826,7 @@ The bound on the scheduler's mask result (specification, section Cache) is prove
 - It times a lookup from its fill's end, taken as 4 cycles after the last beat as the checker does. The fill's pipeline from the beat to that end is not part of the proof.
 - It times only an owner that the tag stage still holds live in the cycle its fill ends, with its slot live in that cycle. The checker starts on any slot that is live in that cycle, also one whose lookup the cache drops there because the slot was not live in the cycle before.
 
-The scheduler is assumed to send no lookup whose tid is already in the tag stage, a join record or the expander, which holds because a slot has one lookup at a time (``job_scheduler-lookup``) and a generation takes 64 requests to wrap. Fills, write responses, the answer stream, the learner and the live bits are free, so the proof holds for any order of fill ends. The cover task shows that the bound has no slack in the proof's model: with the expander's figures cut to 4 and 2 cycles, the highest slot gets its result exactly at the bound of 21 cycles, behind a dropped lookup's line read whose reads were refused and the expansions of both other slots. A run by hand that also held each slot's generation while it was live reached the same cycle. Both were made on the tag stage that served the lowest slot first, and on the present one the cover was reached at the same step, with its trace not read again. The faults in the table were run in copies, each through the proof and through a bounded run of the harness, except the lowest-slot-first fault, which went through the proof only. With the present harness the proof was run on copies with each of the three faults of the tag stage, the first two made again from their rows. Its induction failed on each, on the bound for the hit ahead of an owner and for the lowest slot first, and on the owner's own record for the cleared ready flags.
+The scheduler is assumed to send no lookup whose tid is already in the tag stage, a join record or the expander, which holds because a slot has one lookup at a time (``job_scheduler-lookup``) and the cache never holds two lookups of one slot, because it drops them while the slot is not live (specification, section Mask step). Skipped generations can bring a tid back after fewer than 64 requests of its slot, so the rule does not rest on the generation. Fills, write responses, the answer stream, the learner and the live bits are free, so the proof holds for any order of fill ends. The cover task shows that the bound has no slack in the proof's model: with the expander's figures cut to 4 and 2 cycles, the highest slot gets its result exactly at the bound of 21 cycles, behind a dropped lookup's line read whose reads were refused and the expansions of both other slots. A run by hand that also held each slot's generation while it was live reached the same cycle. Both were made on the tag stage that served the lowest slot first, and on the present one the cover was reached at the same step, with its trace not read again. The faults in the table were run in copies, each through the proof and through a bounded run of the harness, except the lowest-slot-first fault, which went through the proof only. With the present harness the proof was run on copies with each of the three faults of the tag stage, the first two made again from their rows. Its induction failed on each, on the bound for the hit ahead of an owner and for the lowest slot first, and on the owner's own record for the cleared ready flags.
 
 The cache checker's ``mask_result_bound`` checks the whole bound in every simulation that contains the cache. It counts from the fill's end (4 cycles after the beat) and leaves out the cycles in which the expander's line read is refused. With the bound lowered to 170 cycles in a copy of the checker, it fired in ``cache_miss``, ``cache_pending``, ``cache_inflight`` and ``cache_random``. The proofs of the cache's lines and miss registers are bounded. A fill cannot end within 24 cycles of reset, so ``line_not_in_flight`` and the reuse of an ID after its fill can fail only in ``defect_cache-answer``, with learner traffic alone. A learner write-back answered by DRAM needs well over 100 cycles by our count of its steps, past both bounds, so by the same count the learner's lookups and answers and the first beats of a commit fall within the answer task's bound, but not the write burst, its response or the re-read after a failed write-back. No cover run confirms these counts. The decoder proof bounds a frame in passes rather than cycles, because the time a pass takes depends on the hazards and the matrix stream.
 
