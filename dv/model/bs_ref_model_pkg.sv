@@ -56,7 +56,8 @@ package bs_ref_model_pkg;
     FAULT_LATE,  // first beat after the timeout
     FAULT_STALL_TIMEOUT,  // a gap past the timeout after param beats
     FAULT_WRONG_TID,  // a stray packet with a retired identifier goes first
-    FAULT_ALL_ONES  // the read returns an erased-looking H plane
+    FAULT_ALL_ONES,  // the read returns an erased-looking H plane
+    FAULT_HELD  // first beat after the timeout and after param later requests of the slot
   } fault_e;
 
   typedef struct {
@@ -353,6 +354,7 @@ package bs_ref_model_pkg;
     bs_ref_job      queued[$];
     bs_ref_job      slot_job[NUM_SLOTS];
     logic [GEN_W-1:0] slot_gen[NUM_SLOTS];
+    longint         slot_accept_cycle[NUM_SLOTS];  // the slot's last request
     longint         slot_free_cycle[NUM_SLOTS];  // status beat of the slot's last job
     bit             slot_free_known[NUM_SLOTS];  // its completion could be pushed at once
     cpl_t           cpl_expected[$];  // pushed and not yet popped, oldest first
@@ -387,6 +389,14 @@ package bs_ref_model_pkg;
     bit             expected_reads[dram_addr_t];  // entry addresses of jobs since the last change
     int unsigned    tid_drops_total;
 
+    // OWED IDENTIFIERS
+    // A read that timed out before the first beat of its packet leaves its identifier owed until
+    // that beat arrives, and no request may carry it meanwhile.
+    bit             owed[NUM_SLOTS][1 << GEN_W];
+    longint         owed_cleared[NUM_SLOTS][1 << GEN_W];  // first beat of the late packet
+    int unsigned    owed_reads;
+    int unsigned    generations_skipped;
+
     function new();
       dec = new();
       verbose = 1'b0;
@@ -416,6 +426,13 @@ package bs_ref_model_pkg;
       cpl_expected.delete();
       foreach (slot_job[s]) slot_job[s] = null;
       foreach (slot_gen[s]) slot_gen[s] = '0;
+      foreach (slot_accept_cycle[s]) slot_accept_cycle[s] = 0;
+      foreach (owed[s, g]) begin
+        owed[s][g] = 1'b0;
+        owed_cleared[s][g] = -1;
+      end
+      owed_reads = 0;
+      generations_skipped = 0;
       foreach (slot_free_cycle[s]) slot_free_cycle[s] = 0;
       foreach (slot_free_known[s]) slot_free_known[s] = 1'b1;
       foreach (stat[n]) stat[n] = 0;
@@ -569,15 +586,9 @@ package bs_ref_model_pkg;
         error($sformatf("sense request with slot %0d", slot));
         return;
       end
-      if (rec.tid.gen != GEN_W'(slot_gen[slot] + 1)) begin
-        error($sformatf(
-              "sense request of slot %0d carries generation %0d, expected %0d",
-              slot,
-              rec.tid.gen,
-              GEN_W'(slot_gen[slot] + 1)
-              ));
-      end
+      check_generation(rec);
       slot_gen[slot] = rec.tid.gen;
+      slot_accept_cycle[slot] = rec.accept_cycle;
 
       job = slot_job[slot];
 
@@ -651,11 +662,62 @@ package bs_ref_model_pkg;
       note($sformatf("request tid 0x%02h mode %0d for %s", rec.tid, rec.mode, job.describe()));
     endfunction
 
+    // GENERATIONS
+    function bit owed_since(int unsigned slot, int unsigned gen, longint since);
+      return owed[slot][gen] || owed_cleared[slot][gen] >= since;
+    endfunction
+
+    // A request steps its slot's generation by one, past owed generations only. It must not carry
+    // a generation owed in any cycle it was offered. A skipped generation must have been owed at
+    // some time since the slot's last request, because the block may choose ahead of the load.
+    function void check_generation(bs_sense_record rec);
+      int unsigned slot = rec.tid.slot;
+      int unsigned step;
+      logic [GEN_W-1:0] gen;
+      if (owed_since(slot, rec.tid.gen, rec.valid_cycle)) begin
+        error($sformatf(
+              "sense request tid 0x%02h offered from cycle %0d while its late packet is owed",
+              rec.tid,
+              rec.valid_cycle
+              ));
+        return;
+      end
+      for (step = 1; step < (1 << GEN_W); step++) begin
+        gen = GEN_W'(slot_gen[slot] + step);
+        if (gen == rec.tid.gen) break;
+        if (!owed_since(slot, gen, slot_accept_cycle[slot])) begin
+          error($sformatf(
+                "sense request tid 0x%02h skips generation %0d of slot %0d, which was not owed",
+                rec.tid,
+                gen,
+                slot
+                ));
+          return;
+        end
+      end
+      if (step == (1 << GEN_W))
+        error($sformatf("sense request tid 0x%02h repeats the slot's last generation", rec.tid));
+      else generations_skipped += step - 1;
+    endfunction
+
+    // The first beat of every packet the block takes, whatever its identifier.
+    function void observe_packet_start(logic [TID_W-1:0] tid, longint cycle);
+      tid_t id = tid;
+      if (id.slot >= NUM_SLOTS || !owed[id.slot][id.gen]) return;
+      owed[id.slot][id.gen] = 1'b0;
+      owed_cleared[id.slot][id.gen] = cycle;
+    endfunction
+
     // READ END
     // Called once the outcome of a read is fixed by what the flash model sent.
     function void observe_read_end(bs_sense_record rec);
       bs_ref_job job = rec.job;
-      if (job == null || rec.pre_reset) return;
+      if (rec.pre_reset) return;
+      if (rec.result == READ_TIMED_OUT && rec.beats_sent == 0 && rec.tid.slot < NUM_SLOTS) begin
+        owed[rec.tid.slot][rec.tid.gen] = 1'b1;
+        owed_reads++;
+      end
+      if (job == null) return;
       if (job.state != JOB_WAIT_READ || job.record != rec) begin
         error(
             $sformatf(
