@@ -108,6 +108,14 @@ module bs_tb_flash_model
   exact_gap_t       gap_of[int unsigned];  // by record serial
   int unsigned      exact_gap_reads = 0;  // gaps seen exactly as planned
 
+  // HELD PACKETS
+  // A read whose fault is FAULT_HELD times out in the block, and its packet waits until the given
+  // number of later requests of its slot has been accepted, or until the test releases it. It is
+  // then sent in its turn among the other ready packets.
+  int unsigned      hold_left[int unsigned];  // later requests still to come, by record serial
+  int unsigned      held_reads = 0;
+  int unsigned      held_sent = 0;
+
   function automatic bit has_old_pending();
     foreach (pending[i]) begin
       if (pending[i].pre_reset) return 1'b1;
@@ -402,15 +410,45 @@ module bs_tb_flash_model
     return rec.stray || rec.result == READ_TIMED_OUT || rec.beats_sent >= rec.expected_beats;
   endfunction
 
-  // Nothing in flight and nothing left to send, but late packets that wait for a request.
+  function automatic bit held(bs_sense_record rec);
+    return hold_left.exists(rec.serial) && hold_left[rec.serial] > 0;
+  endfunction
+
+  // Nothing in flight and nothing left to send, but late packets that wait for requests.
   function automatic bit quiet();
     if (active != null) return 1'b0;
     foreach (pending[i]) begin
+      if (held(pending[i])) continue;
       if (!(pending[i].fault.kind == FAULT_LATE && pending[i].fault.after_next_request &&
             last_request_serial[pending[i].tid.slot] == pending[i].serial))
         return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function automatic int unsigned held_waiting();
+    int unsigned count = 0;
+    foreach (pending[i]) count += held(pending[i]);
+    return count;
+  endfunction
+
+  // Releases the oldest held packet of an identifier, or every held packet. Returns the count.
+  function automatic int unsigned release_held(bit every = 1'b1, logic [TID_W-1:0] tid = '0);
+    int unsigned count = 0;
+    foreach (pending[i]) begin
+      if (held(pending[i]) && (every || pending[i].send_tid == tid)) begin
+        hold_left[pending[i].serial] = 0;
+        count++;
+        if (!every) break;
+      end
+    end
+    return count;
+  endfunction
+
+  function automatic void count_later_request(bs_sense_record rec);
+    foreach (pending[i]) begin
+      if (held(pending[i]) && pending[i].tid.slot == rec.tid.slot) hold_left[pending[i].serial]--;
+    end
   endfunction
 
   // REQUESTS
@@ -447,6 +485,13 @@ module bs_tb_flash_model
 
     if (rec.fault.kind == FAULT_LATE) declare_late(rec);
     if (exact_gaps.exists(rec.key)) plan_exact_gap(rec);
+    if (hold_left.num() > 0) count_later_request(rec);
+    if (rec.fault.kind == FAULT_HELD) begin
+      declare_late(rec);
+      rec.urgent = 1'b0;
+      hold_left[rec.serial] = rec.fault.param;
+      held_reads++;
+    end
 
     if (rec.fault.kind == FAULT_WRONG_TID) begin
       stray_packet = new();
@@ -522,6 +567,7 @@ module bs_tb_flash_model
     if (flushing) return rec.pre_reset && old_to_deliver > 0;
     if (rec.pre_reset) return 1'b0;
     if (!flushed) return 1'b0;
+    if (held(rec)) return 1'b0;
     if (rec.fault.kind == FAULT_LATE && rec.fault.after_next_request &&
         last_request_serial[rec.tid.slot] == rec.serial)
       return 1'b0;
@@ -757,6 +803,9 @@ module bs_tb_flash_model
       end
       if (accepted) begin
         if (exact(active)) check_exact_gap(active.beats_sent);
+        if (active.beats_sent == 0 && model != null)
+          model.observe_packet_start(active.send_tid, cycle);
+        if (active.beats_sent == 0 && hold_left.exists(active.serial)) held_sent++;
         active.beats_sent++;
         active.last_activity = cycle;
         if (active.pre_reset) active.beats_after_reset++;
