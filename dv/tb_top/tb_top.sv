@@ -909,6 +909,7 @@ module tb_top;
   `include "tests_mask_wait.svh"
   `include "tests_stress.svh"
   `include "tests_meet.svh"
+  `include "tests_tid.svh"
 `endif
 
   // TEST DISPATCH
