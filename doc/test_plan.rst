@@ -161,6 +161,12 @@ Top-level tests
      - back-to-back hard jobs at 10 iterations with early termination off, cycles a codeword against 6,547
    * - ``flow_timeout_edges``
      - gaps of exactly ``SENSE_TIMEOUT`` - 1, ``SENSE_TIMEOUT`` and ``SENSE_TIMEOUT`` + 1 idle cycles before the first beat and in mid-packet
+   * - ``tid_wrap_late``
+     - a hard read of slot 0 times out at a ``SENSE_TIMEOUT`` of 1,500 with its packet held, and 63 jobs through slot 0, each cut short by a one-beat packet, bring the slot's generation round to the timed-out identifier. The held packet then starts in the cycle after the next request of slot 0 is taken, and that request's own packet follows 400 idle cycles after it. The late packet must be dropped and counted once in ``TID_DROPS``, the next request must not carry its identifier, and the next job must end OK in the hard step with every data beat equal to its own word
+   * - ``tid_late_random``, ``tid_late_random_s2``
+     - 600 hard, 2-bit and 3-bit jobs at a ``SENSE_TIMEOUT`` of 2,000. About one first read in six times out with its packet held until 0 to 200 later requests of its slot have been taken, a quarter of them exactly 64 so that the packet is ready when the generation comes round, and some later reads do the same. The other reads are cut short after 1 to 4 beats, stall under the timeout, come after a stray packet, come late at once or arrive whole, with the latency, gaps and backpressure changed every 40 jobs. Held packets still waiting when the jobs have ended are sent then. ``TID_DROPS`` must equal the packets the flash model sent to be dropped, every scheduler lookup must carry the identifier of its 3-bit request, and in every slot some held packet must outlive 64 later requests of that slot
+   * - ``tid_all_owed``
+     - 63 reads of slot 0 time out with their packets held, and the slot's next read (generation 0) is cut short. The request of the next job in slot 0 must then wait while six jobs end OK in slots 1 and 2 and four timeouts pass. After one held packet has been sent, the request must carry that packet's generation. Once the other 62 have been sent, the next request of slot 0 must carry the generation after it, and ``TID_DROPS`` must count 63
    * - ``flow_hazard_top``
      - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
    * - ``flow_stats_saturate``
@@ -305,12 +311,16 @@ Layout and formal run the block at Z = 16, so the top-level testbench also build
      - a hard job, a 3-bit job, and the mask step on a defect-map miss and then on a hit, at Z = 256 and at Z = 16, short enough to run on a synthesized netlist
    * - ``learn_promote_z16``
      - the learner counts stuck cells up to promotion at Z = 16, and the next read decodes only with the mask
+   * - ``tid_wrap_late_z16``
+     - ``tid_wrap_late`` at Z = 16, where the next job sends 16 data beats
 
 The other top-level tests run at Z = 256 only, because their error rates and stuck-cell counts are set for the full-size code. At Z = 16 ``flow_escalate`` finds too few jobs that need the 3-bit step, and the first job of ``learn_capacity`` is uncorrectable.
 
 Every entry the block writes to DRAM is compared field by field, CRC-16 included, with the learner model (``dv/model/bs_ref_learner_pkg.sv``), which also predicts the learned flag, ``LEARN_COMMITS`` and ``LEARN_ERRORS`` and keeps the model's copy of the table that later mask steps use. Random flow tests submit jobs with random learn enables, so they check the learner too.
 
 Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, the learner's second lookups of a corrupt entry counted with the lookups, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
+
+The block reference model also checks the generation of every sense request. A generation is owed from the timeout of a read that saw no beat of its packet until the first beat of that packet arrives. No request may carry a generation that was owed in any cycle it was offered, and a request steps its slot's generation by one, past owed generations only. A skipped generation must have been owed at some time since the slot's last request, because the block may choose the generation before it loads the request.
 
 Two more checks run in every top-level test.
 
