@@ -3,6 +3,11 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a known weakness, with its reason. Work may land with these, but a release has every feature and no known data corruption or hang.
 
+Failing tests
+-------------
+
+- ``tid_wrap_late``, ``tid_wrap_late_z16``, ``tid_late_random``, ``tid_late_random_s2`` and ``tid_all_owed`` fail on this RTL. The receiver matches a packet on an armed slot and its generation only, and nothing keeps the identifier of a read that timed out before its packet arrived. Once 64 more requests of the slot have wrapped its generation, the late packet matches the new read. In ``tid_wrap_late`` the next job takes the timed-out job's packet, passes its CRC-32 and sends the other codeword's 4,092 user bytes as OK, and its own packet is dropped. In ``tid_late_random`` requests carry identifiers whose late packets are still owed, late packets are taken as reads of later jobs, which end with the wrong status, and the run ends at its watchdog.
+
 Missed targets
 --------------
 
@@ -42,7 +47,7 @@ Design weaknesses
 - The ready queue takes one slot a cycle, so a mask step that becomes ready in the cycle a read ends enters a cycle later.
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
-- Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16`` and ``learn_promote_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
+- Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16``, ``learn_promote_z16`` and ``tid_wrap_late_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
 - Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +49.2 ps (total 0 ps, 320,736 cells), worst on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``), and its own estimate of the layout leaves 142 ps on the same path. Before the cache served waiting owners oldest first, the same run gave +57 ps and left 5 ps in the estimate. We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped. The worst paths move with any change of the text. In this build the learner's lists have +50.1 ps from ``new_count_q`` to ``new_slot_q``, and a form of the cache's age matrix that kept only its upper half made synthesis rebuild that path 239.6 ps short of the clock. Other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps. The learner's path has not been changed.
 - The decoder front gates its RAM read enables with the reset input itself, so that input reaches the read data registers of the slot buffer's plane RAMs within one cycle. Synthesis sets the reset input false-path and does not time it. In the layout of ``top_z16`` (``make pnr``) it was the worst path after placement, 208.1 ps short at WC, and the setup repair after the clock tree mended it.
 - The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
