@@ -3,11 +3,6 @@ Known issues
 
 Each line is a failing test, a missed target, a feature not yet built or a known weakness, with its reason. Work may land with these, but a release has every feature and no known data corruption or hang.
 
-Failing tests
--------------
-
-- ``tid_wrap_late``, ``tid_wrap_late_z16``, ``tid_late_random``, ``tid_late_random_s2`` and ``tid_all_owed`` fail on this RTL. The receiver matches a packet on an armed slot and its generation only, and nothing keeps the identifier of a read that timed out before its packet arrived. Once 64 more requests of the slot have wrapped its generation, the late packet matches the new read. In ``tid_wrap_late`` the next job takes the timed-out job's packet, passes its CRC-32 and sends the other codeword's 4,092 user bytes as OK, and its own packet is dropped. In ``tid_late_random`` requests carry identifiers whose late packets are still owed, late packets are taken as reads of later jobs, which end with the wrong status, and the run ends at its watchdog.
-
 Missed targets
 --------------
 
