@@ -101,11 +101,13 @@ module bs_job_scheduler_formal
   // RESET
   logic started_q = 1'b0;
   logic out_of_reset_q;
+  logic flush_req_before_q = 1'b0;
   logic checking;
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
     out_of_reset_q <= rst_n;
+    flush_req_before_q <= sense_req.flush_req;
   end
 
   assign checking = rst_n && out_of_reset_q;
@@ -339,7 +341,8 @@ module bs_job_scheduler_formal
       assume (!drain_done_valid || draining_q[drain_done_slot]);
       assume (!learn_done_valid || (learn_running_q && learn_done_slot == learn_slot_q));
       assume (!result_valid || owed_q[result_tid.slot]);
-      assume (!flush_ack || sense_req.flush_req);
+      // The controller lowers the acknowledge in the cycle after it samples the request low.
+      assume (!flush_ack || sense_req.flush_req || flush_req_before_q);
     end
     if (!out_of_reset_q) begin
       assume (owed == '0);
