@@ -152,14 +152,11 @@ macros stay in ``top_z16``.
 Results
 -------
 
-Each build ran from synthesis through its proofs by the committed flow. ``top_z16`` was laid out on
-the current RTL, in which the defect-map cache serves waiting fill owners oldest first, by
-``make pnr`` with ``PNR_BUILDS`` set to that build alone, on four cores, before the ports had a
-driving cell, a load and a transition limit, and before the checks of transition and capacitance.
-The two unit builds were laid out on the current RTL with the driving cells, loads and output
-transition limit, each by ``make pnr`` with ``PNR_BUILDS`` set to that build alone, side by side on
-three cores (``slot_buffer_z256``) and one (``ram_app_z16``). Neither contains the cache.
-Slacks are worst slacks after the final extraction, in ps.
+Each build ran from synthesis through its proofs by the committed flow, on the current RTL and with
+the ports' driving cells, loads and output transition limit, by ``make pnr`` with ``PNR_BUILDS`` set
+to that build alone. ``top_z16`` ran on five cores. The two unit builds ran side by side on three
+cores (``slot_buffer_z256``) and one (``ram_app_z16``). Slacks are worst slacks after the final
+extraction, in ps.
 
 .. list-table::
    :header-rows: 1
@@ -173,10 +170,10 @@ Slacks are worst slacks after the final extraction, in ps.
      - DRC, unrouted
      - Proof
    * - ``top_z16``
-     - +383.8
-     - +37.8
-     - +578.3
-     - +7.4
+     - +379.2
+     - +45.4
+     - +561.9
+     - +9.5
      - 0, 0
      - synthesized netlist proved unit by unit, routed netlist proved equal to it
    * - ``slot_buffer_z256``
@@ -210,11 +207,11 @@ standard cells and macros against the core.
      - Area, um\ :sup:`2`
      - Layout, proof
    * - ``top_z16``
-     - 258,682, 33
-     - 270,974
-     - 2,438
-     - 48,685 (42 %)
-     - 29 min, 4 min
+     - 258,337, 33
+     - 272,376
+     - 2,925
+     - 49,057 (42 %)
+     - 7.5 min, 130 s
    * - ``slot_buffer_z256``
      - 37,468, 18
      - 52,068
@@ -228,29 +225,31 @@ standard cells and macros against the core.
      - 1,271 (33 %)
      - 103 s, 2 s
 
-The machine was shared, with a load of 26 to 37 on its eight cores during the layout of
+The machine was shared, with a load of 4 to 16 on its eight cores during the layout of
 ``top_z16`` and 9 to 15 during the unit builds, so the times are a guide only.
 
-``top_z16`` synthesizes with a worst setup slack of +66.6 ps in synthesis' own estimate, from the
-learner's scan (``probe_next_q``) to the read data registers of a slot-buffer plane RAM. On the RTL
-before the oldest-first change it had +14.0 ps, on the enable of the address register of the
-defect-map cache's tag stage. After placement the worst setup slack at WC was -208.1 ps, on a path
-from the reset input through the decoder front's plane read enable to the read data registers of a
-slot-buffer plane RAM. Synthesis sets the reset input false-path, so only
-the layout times it. The tree reaches the registers at 347.9 to 392.5 ps at WC (44.7 ps of skew)
-and at 198.7 to 249.1 ps at BC (50.4 ps). Hold repair after the tree found 327 failing ends and
-added 1,117 buffers. Setup repair then found 153 failing ends, worst by 216.6 ps, and mended all of
-them, with 2 more hold buffers. After global route, 129 ends failed hold and 1,319 buffers were
-added. Detailed routing ended with no violation, and the repair on the extracted routes added
-nothing.
+``top_z16`` synthesizes with a worst setup slack of +48 ps in synthesis' own estimate of the layout,
+from the read pointer of the sense receiver's word buffer (``word_read_q``) to the read data
+registers of a slot-buffer plane RAM. Synthesis' own report puts each output's load on the cell that
+drives the port, where the layout adds a buffer, and gives -406.3 ps (total -12,286.8 ps). Its worst
+path runs from the defect-map cache's read identifier (``ar_id_q``) through the read address select
+to ``m_axi_araddr[17]``. After placement the worst setup slack at WC was -269.1 ps, on a path from
+the reset input through the decoder front's plane read enable to the read data registers of a
+slot-buffer plane RAM. Synthesis sets the reset input false-path, so only the layout times it. The
+tree reaches the registers at 402.2 to 439.5 ps at WC (37.3 ps of skew) and at 230.7 to 263.4 ps at
+BC (32.7 ps). Hold repair after the tree found 185 failing ends and added 774 buffers. Setup repair
+then found 205 failing ends, worst by 268.5 ps, and mended all of them, with 15 more hold buffers.
+After global route, 89 ends failed hold and 1,990 buffers were added. Detailed routing ended with no
+violation. On the extracted routes no end failed hold, and the repair added 146 buffers at 288 ends
+whose hold margin it judged too small and resized two cells over their transition limit.
 
 The slot buffer's tree reaches its registers at 385.1 to 420.9 ps at WC and 223.2 to 258.7 ps at
 BC. Hold repair added 1,189 buffers after the tree, 3,791 after global route and none on the
 extracted routes, against 47,968 in its last layout before the hold uncertainty and the mode for
 each corner.
 
-No pin or port of either unit build exceeds its transition or capacitance limit at either corner.
-The slowest edges at the ports are these:
+No pin or port of any build exceeds its transition or capacitance limit at either corner. The
+slowest edges at the ports are these:
 
 .. list-table::
    :header-rows: 1
@@ -260,6 +259,10 @@ The slowest edges at the ports are these:
      - Output, WC
      - Output, BC
      - Input, WC
+   * - ``top_z16``
+     - 223.7 ps (``m_axi_wdata[101]``)
+     - 152.1 ps (``m_axi_wdata[108]``)
+     - 112.1 ps, 13.7 fF (``s_sense_tid[4]``)
    * - ``slot_buffer_z256``
      - 311.5 ps (``drain_port.rdata[1512]``)
      - 252.5 ps (``learn_port.rdata[733]``)
@@ -276,8 +279,9 @@ The whole top against its RTL gave no answer in 1,500 s, so the build keeps its 
 synthesis, and ``make pnr`` proves its netlist in two steps. Each unit of the synthesized netlist is
 proved against its own RTL, with the kept units below it and the macros as boxes. Then the routed
 netlist is proved equal to the synthesized one, register by register, with the 33 macros compared
-at their pins. Both steps passed on this layout, the second in 21 s on four threads. The unit
-proofs took 220 s in all, against 338 s on the layout before the oldest-first change:
+at their pins. Both steps passed on this layout, the second in 20 s on five threads. The unit
+proofs took 110 s in all, with the reference of each unit built from its source. The equivalence
+checker's time for each unit is:
 
 .. list-table::
    :header-rows: 1
@@ -288,80 +292,80 @@ proofs took 220 s in all, against 338 s on the layout before the oldest-first ch
      - Time, s
      - x of the source
    * - ``bs_ldpc_top`` (top-level wiring)
-     - 34
+     - 36
      - 1
      - none
    * - ``bs_slot_buffer``
-     - 154,405
-     - 111
+     - 153,421
+     - 39
      - any value
    * - ``bs_stuck_learner``
-     - 28,862
-     - 9
+     - 28,658
+     - 4
      - any value
    * - ``bs_defect_cache``
-     - 24,618
-     - 13
+     - 24,443
+     - 9
      - any value
    * - ``bs_apb_regs``
-     - 15,036
-     - 5
+     - 14,905
+     - 4
      - any value
    * - ``bs_dec_record``
-     - 13,409
+     - 13,445
      - 3
      - none
    * - ``bs_dec_front`` (with its rotator)
-     - 5,225
+     - 5,213
      - 1
      - none
    * - ``bs_output_formatter``
-     - 3,764
-     - 3
+     - 3,735
+     - 2
      - any value
-   * - ``bs_dec_back`` (with its rotator)
-     - 2,502
+   * - ``bs_sense_rx``
+     - 3,262
      - 1
      - none
-   * - ``bs_sense_rx``
-     - 2,268
-     - 2
+   * - ``bs_dec_back`` (with its rotator)
+     - 2,477
+     - < 1
      - none
    * - ``bs_job_scheduler``
-     - 2,149
+     - 2,358
      - 1
      - any value
    * - ``bs_dec_check_node``
-     - 2,077
+     - 2,074
      - 1
      - none
    * - ``bs_dec_issue``
-     - 1,885
-     - < 1
+     - 1,891
+     - 1
      - any value
    * - ``bs_dec_qfifo``
      - 1,054
      - < 1
      - none
    * - ``bs_dec_fetch``
-     - 818
-     - < 1
+     - 792
+     - 1
      - none
    * - ``bs_ldpc_decoder`` (wiring and RAM wrappers)
      - 419
-     - 1
+     - < 1
      - none
    * - ``bs_dec_term``
-     - 124
-     - < 1
+     - 121
+     - 1
      - none
 
 A proof of an earlier routed netlist against the RTL of the whole top, with the stages of synthesis
 as hints, gave no answer in 2,400 s on one thread.
 
-``make gate-sim`` passes on the synthesized netlist of this build, which is the one laid out. We
-also ran it on the routed netlist (``GATE_NETLIST`` set to the flow's final netlist), where it
-passes as well.
+Both tests of ``make gate-sim``, the reset from unknown state and the smoke test, pass on the
+synthesized netlist of this build, which is the one laid out. We also ran them on its routed netlist
+(``GATE_NETLIST`` set to the flow's final netlist), where they pass as well.
 
 Earlier layouts
 ---------------
