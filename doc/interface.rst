@@ -320,7 +320,7 @@ Reset ends a transfer without a response and without any effect, in whichever of
 Statistics
 ~~~~~~~~~~
 
-Every statistic counts events and saturates at 2^32-1, one event per cycle at most. Statistics 0 to 15 are read in the ``STAT`` window and statistic 16 at ``DEFECT_REBUILDS``. An event in the last cycle of a ``STAT_CLEAR`` is not counted.
+Every statistic counts events and saturates at 2^32-1, one event per cycle at most. Reads that end in the same cycle are counted one a cycle, so two reads that time out in one cycle count 2 in ``TIMEOUT``. Statistics 0 to 15 are read in the ``STAT`` window and statistic 16 at ``DEFECT_REBUILDS``. An event in the last cycle of a ``STAT_CLEAR`` is not counted.
 
 .. list-table::
    :header-rows: 1
@@ -529,7 +529,15 @@ Sense requests
 
 The block asks the flash channel controller for a read of one codeword with a request on a valid/ready channel. The request holds its fields stable while ``sense_req_valid`` is high and ``sense_req_ready`` low. ``sense_req_valid`` is low in the cycle after every accepted request, so the block offers at most one request every two cycles. The controller answers every request with exactly one packet on the sense data stream, in any order relative to other requests. Packets are not interleaved: once a packet has started, its beats continue until its ``TLAST``.
 
-A read that times out before its packet starts leaves its identifier owed until the first beat of that packet, and the block sends no request with an owed identifier. The generation of a slot's request therefore steps by one from the slot's last request, except that owed generations are skipped and do not appear at the port (specification, section Slots). A skipped generation may be one whose packet started while the slot was stepping past later ones. While the other 63 generations of a slot are all owed, the slot's request waits until one of their packets starts.
+A read that times out before its packet starts leaves its identifier owed from the cycle after the timeout up to and including the cycle after the handshake of that packet's first beat (specification, section Sense receiver). A slot's request carries a generation after the slot's last one in ring order and passes over owed generations only (specification, section Slots). The block chooses the generation a few cycles before it offers the request, and when a late packet starts while its slot is choosing, the cycle that decides whether its generation is taken or passed over is not seen at the ports, so that choice is free. A testbench can check three rules on every request:
+
+- the generation is not the slot's last one,
+- ``sense_req_tid`` names an identifier that is owed in no cycle in which the request is offered,
+- every generation between the slot's last one and the new one in ring order was owed in some cycle after the slot's last request was accepted.
+
+While the 63 generations other than a slot's last one are all owed, the slot's request waits while the other slots go on. When the first beat of a late packet of such a waiting slot has its handshake in cycle H, the slot holds a free generation by cycle H + 129 and then takes part in the choice of the request register like any other slot, so with no other request waiting its request is offered by cycle H + 130. The worst case is a packet that starts just as its generation is passed over, so the slot goes round the ring once more.
+
+The controller must send the packet of a read that has timed out too, at any later time. A packet that never comes leaves its identifier owed until the next reset. Once the 63 generations other than a slot's last one are owed in this way, the slot's requests wait for good, with ``STATUS.BUSY`` set and nothing else at the registers to show why. Reset clears every owed identifier and its flush retires the old requests, so the block recovers. A timeout test that holds packets back must send each of them in the end, and must send one before it needs a slot whose 63 other generations are all owed, or else reset the block.
 
 A packet carries the planes of the read mode, H first, then S1, then S2, 288 beats a plane (288, 576 or 864 beats). Beat b of a plane holds block column b/2, lanes 0 to 127 for even b and 128 to 255 for odd b, with lane 128 (b mod 2) + i in ``s_sense_tdata[i]``. H is the hard bit of each cell, and S1 and S2 are the soft bits whose meaning the channel model gives. ``s_sense_tid`` must be constant within a packet and equal the request's ``sense_req_tid``. The outcome of a packet that does not match its request is given in the specification (truncation, overrun, timeout and identifier checks).
 
@@ -633,8 +641,16 @@ Requests that meet
      - both run, the completions are told apart only by order
    * - a sense packet whose identifier matches no outstanding request
      - dropped up to its ``TLAST``, ``TID_DROPS`` counts it
+   * - the first beat of a packet taken in the cycle its read times out
+     - the beat wins, the packet starts and the read goes on
+   * - the first beat of a packet whose handshake falls in the cycle its read times out, or that the block still holds back in that cycle
+     - the read ends timed out, and the packet is a late packet (next row) whose identifier is owed for one cycle
    * - a late packet after its read timed out before the packet started
      - the slot's requests skip its identifier until it starts, also after the generation has wrapped, so the packet is dropped as above
+   * - a late packet that starts while its slot chooses the generation of its next request
+     - the request carries that generation or a later one, and the order is free (see Sense requests)
+   * - a late packet of a slot whose 63 generations other than its last are all owed
+     - the slot's waiting request is offered within the bound given under Sense requests, with that generation or another freed meanwhile
    * - sense beats before the reset flush has ended
      - dropped as above
    * - two lookups of one entry while its fill is in flight

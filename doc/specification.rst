@@ -94,7 +94,7 @@ Slots
 ~~~~~
 
 1. The job at the head of the queue is taken when a slot is free and the reset flush has ended. It gets the lowest-numbered free slot. A job taken never waits for another job.
-2. Every sense request of a slot carries a 6-bit generation number. The slot's last generation is zero after reset, and a request carries the next one after it that is not owed (see Sense receiver), so the first request carries 1 and the number wraps from 63 to 0. While a slot waits to send a request, it steps past one owed generation every two cycles. A generation whose late packet starts while the slot is stepping past later ones stays skipped, and when every other generation of the slot is owed, the request waits until a late packet clears one. Slots waiting to send a request are served lowest slot first. The request identifier is {slot, generation}. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted, and the slot starts reading in the next cycle. The request register is loaded only while it is empty, and it stays empty in the cycle after an acceptance, so a new request is offered two cycles after the last one was accepted at the earliest. Defect lookups and prefetches are given under Mask step.
+2. Every sense request of a slot carries a 6-bit generation number, and the request identifier is {slot, generation}. The slot's last generation is zero after reset. A slot that waits to send a request checks the generations in ring order, from the one after its last and wrapping from 63 to 0, one every two cycles, and takes the first that is neither owed (see Sense receiver) nor its last one, so the first request after reset carries 1. The slot goes round the ring as often as it needs. A generation passed over because its late packet had not started yet is taken on a later round unless another is found free first. While every generation but the last is owed, the request therefore waits until the first beat of a late packet clears one, and the slot takes the first cleared generation it reaches, at most one round later. The last generation is never taken. Only slots that hold a free generation take part in the choice of the request register, lowest slot first, so a slot that is still checking holds up no other slot. The scheduler arms the sense receiver for that identifier in the cycle the request is accepted, and the slot starts reading in the next cycle. The request register is loaded only while it is empty, and it stays empty in the cycle after an acceptance, so a new request is offered two cycles after the last one was accepted at the earliest. Defect lookups and prefetches are given under Mask step.
 3. The receiver fills the slot's planes. On the first read of a job it also counts the zero bits of H. A first read that ends without error and counts at most ``ERASED_THRESHOLD`` zero bits completes the job as erased, without a decode. Its completion reports the first step and 0 iterations.
 4. A read that ends with an error (truncated, overrun, timeout) completes the job with that status. The slot is freed after the status packet.
 5. When the read has ended, and for the mask step when the M plane is built, the slot is ready. Ready slots are dispatched to the decoder in the order they became ready.
@@ -122,16 +122,18 @@ A hit on a valid line writes the M plane while the sense stream or the 3-bit dec
 Sense receiver
 --------------
 
-The receiver takes the sense data stream and writes each accepted packet into the planes of its slot. It holds one entry per slot: armed, generation, read mode, first-read flag, beat count and timer.
+The receiver takes the sense data stream and writes each accepted packet into the planes of its slot. It holds one entry per slot: armed, generation, read mode, first-read flag, beat count, timer and the slot's owed generations.
 
+- A beat is taken in the first cycle after its handshake in which ``s_sense_tready`` is high, which is the next cycle unless the receiver holds the beat back. A packet starts in the cycle its first beat is taken.
 - A packet is matched on its first beat. It is accepted when its identifier equals {slot, generation} of an armed slot. Otherwise, and always when the slot field is 3, every beat up to and including its ``TLAST`` is dropped, and ``TID_DROPS`` counts the packet once.
 - Beat b of an accepted packet writes plane b div 288 (H, S1, S2), block column (b mod 288) div 2, lanes 128 (b mod 2) to 128 (b mod 2) + 127. A packet is expected to carry 288, 576 or 864 beats for hard, 2-bit and 3-bit reads.
 - A ``TLAST`` before the expected last beat ends the read as truncated. The planes are left partly written.
 - A packet that has no ``TLAST`` on its expected last beat ends the read as overrun. The beats after the expected last one are dropped up to the ``TLAST``, and the read ends when that ``TLAST`` arrives unless the timer ends it first as timed out.
-- Each armed slot has a timer, cleared when the slot is armed and at every beat taken for its packet, including the dropped beats of an overrun. When ``SENSE_TIMEOUT`` cycles pass without such a beat, the read ends as timed out and the slot is disarmed. The rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. When the packet had not started, its identifier is owed, because the controller still has to send it. The receiver keeps the owed generations of every slot, none after reset, and the scheduler issues no owed identifier, so the late packet matches no armed slot however many requests the slot has sent since. It is dropped up to its ``TLAST`` and counted once in ``TID_DROPS``, like any packet that matches no armed slot, and its first beat clears the identifier.
+- Each armed slot has a timer, which starts in the cycle after the request is accepted and starts again in every cycle in which a beat is taken for the slot's packet, including the dropped beats of an overrun. The read times out in the cycle ``SENSE_TIMEOUT`` cycles after the timer last started, unless a beat of its packet is taken in that cycle, and the slot is disarmed. With no beat held back, a read thus times out when ``SENSE_TIMEOUT`` cycles follow the acceptance, or the handshake of a beat of its packet, without a handshake of its next beat. A first beat whose handshake falls in the timeout cycle, or that is still held back in it, is taken in the next cycle, so its packet is late.
+- When a read times out, the rest of a packet of that slot already in progress is dropped up to its ``TLAST`` without counting in ``TID_DROPS``. When the packet had not started, its identifier is owed from the next cycle, because the controller still has to send it (interface note, section Sense requests). The scheduler issues no owed identifier, so the late packet matches no armed slot however many requests the slot has sent since. It is dropped up to its ``TLAST`` and counted once in ``TID_DROPS``, like any packet that matches no armed slot. The identifier is no longer owed from the cycle after the late packet's first beat is taken. A beat that carries the identifier of an armed read is never dropped, so an identifier is never made owed and cleared in the same cycle.
 - On the first read of a job, D is written zero. On every later read, D is set where the new H bit differs from the H bit of the previous read: D = D | (H_old ^ H_new). Planes are written a whole 256-bit word at a time, so a read that ends early leaves the words it completed updated and the rest as they were. The job then ends with an error, so those planes are never used.
 - Only H of a first read is counted for the erased check, and only a read that ends without error can be erased.
-- ``s_sense_tready`` is low only while the receiver cannot write a beat into the slot buffer. In the dropping cases beats are taken without stall.
+- ``s_sense_tready`` is low only while the receiver cannot write a beat into the slot buffer. A first beat is held back only when it is accepted for a read that is not the job's first, in the few cycles after the end of the previous packet of such a read in which that packet's reads of old H and D are retired. In the dropping cases beats are taken without stall.
 
 A read ends, and the scheduler is told, only after every plane write of its packet has been done.
 
@@ -379,4 +381,4 @@ A reset during the second fetch or the rebuild abandons it with the rest of the 
 Reset
 -----
 
-The block has one clock domain and one synchronous reset, which clears every control state: queues, slots, generation numbers, receiver entries, decoder pipeline valid bits, scoreboard, formatter and registers. RAM contents are not reset and are never used before they are written for the job that reads them. The interface note gives what is seen at the ports during and after reset, including the flush of the sense port.
+The block has one clock domain and one synchronous reset, which clears every control state: queues, slots, generation numbers, receiver entries, owed generations, decoder pipeline valid bits, scoreboard, formatter and registers. RAM contents are not reset and are never used before they are written for the job that reads them. The interface note gives what is seen at the ports during and after reset, including the flush of the sense port.
