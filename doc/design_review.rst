@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review, and row MW1 by top-level tests of a waiting mask lookup. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Rows SO1 to SO4 come from a review of the oldest-first service of waiting owners by a reviewer who read only the requirements, the changed specification and the interface note's table of requests that meet. We worked each of them through the RTL, found that it does the safe thing in every case, and fixed the specification and the interface note to say what it does. Every other fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
+The plan was reviewed before design work by reviewers who had no part in it and got only the requirements and the plan. They worked concrete cases through it and reported only faults they could show. A second review of the plan added four more cases. The defect map was then settled, model-checked and reviewed again by a reviewer who read only the requirements and the changed specification, and the decoder's new arithmetic got the same review. The rows from DM1 on come from that work, except AR3, which the FER runs found. The rows from RZ1 on come from the review of the reduced circulant size, the sense-request timing and the check-node limit of 7, by a reviewer who read only the requirements and the changed specification. Rows CW1 and CW2 come from the review of the matrix check's column-weight rule, made the same way. Row FP1 was found by a formal proof of the scheduler, not by a review, and row MW1 by top-level tests of a waiting mask lookup. Rows RB1 and RB2 come from a review of the plan to rebuild corrupt defect entries, and rows RB3 to RB8 from a review of the changed specification by a reviewer new to it. The rows from AP1 on come from the review of the registered APB request by a reviewer who read only the requirements and the changed interface note. We worked each of them through the RTL, found the block sound in every case, and fixed the note to say what it does. Rows SO1 to SO4 come from a review of the oldest-first service of waiting owners by a reviewer who read only the requirements, the changed specification and the interface note's table of requests that meet. We worked each of them through the RTL, found that it does the safe thing in every case, and fixed the specification and the interface note to say what it does. Rows OW1 to OW7 come from a review of the owed sense identifiers by a reviewer who read only the requirements and the changed specification and interface note. We worked them through the RTL the same way, found no fault in the block, and fixed the text. Every other fault below but DM10 and the flipped valid bit of DM9 is fixed in the specification or the interface note, and the last column names the test or run that covers it.
 
 .. list-table::
    :header-rows: 1
@@ -302,3 +302,38 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The bullet now says that the tag stage decides on one lookup at a time in the order the address stage accepted them, and that a lookup that joins a transaction is served in the order of waiting owners, which can put it behind a lookup accepted after it. Its last sentence, which said that the commit never waits on a lookup, now says that a commit waits only for owners whose transactions have ended.
      - a read of the specification. The serving order is covered as for MW1 and SO3.
+   * - OW1
+     - SENSE_TIMEOUT is small and 64 reads of slot 0 time out before their packets start, so every generation is owed and the last one, 5, is owed too. While the slot's next request steps past 40, the late packet of 20 starts. The specification said both that such a generation stays skipped and that the request waits until a late packet clears one, so read as written the request never goes out. It did not say which generation the request then carries, and one reading gave back the last one.
+     - high
+     - No fault. The slot checks the ring round and round, one generation every two cycles, takes the first free one it reaches and never its last one. The specification now says so, and the interface note bounds the wait at 130 cycles from the handshake of the late first beat, reached when the packet starts just as its generation is passed over.
+     - top tests ``tid_all_owed`` and ``tid_ring_after_all_owed``, and the scheduler checker's ``generation_steps`` and ``request_not_owed``
+   * - OW2
+     - A first beat in the cycle the read's timer ends, or held back by the receiver until then, had no outcome, and a started packet was not defined. The read could go on, time out with its packet started, or time out with the packet late, and with the owed bit set and cleared in one cycle it could stay owed until reset.
+     - medium
+     - No fault. A packet starts when its first beat is taken, in the first cycle after its handshake with ``s_sense_tready`` high. A beat taken in the timeout cycle wins. A handshake in that cycle, or a first beat still held back then, makes the packet late, and the identifier is owed only in the next cycle, in which that beat is taken and dropped. A beat with the identifier of an armed read is never dropped, so the bit is never set and cleared in one cycle. The specification gives the timer in cycles from the acceptance and the handshakes.
+     - top tests ``tid_expiry_first_beat`` and ``flow_timeout_edges``, the receiver checker's ``owed_set_by_timeout`` and ``owed_cleared_by_first_beat``, and formal proof ``sense_rx``
+   * - OW3
+     - The last generation of slot 0 is 5 and 6 is owed. The slot starts to wait in cycle W and finds 6 owed, and the late packet of 6 starts in W or W + 1. The request carries 6 or 7, and the text gave no rule that a testbench could check.
+     - medium
+     - No fault. The choice rests on a registered owed bit and a skip needs the bit still set, so the outcome turns on the cycle in which the slot starts to wait, which the ports do not show. The interface note leaves the choice free and gives the rules to check instead: never the last generation, never an identifier owed while it is offered, and only generations owed since the slot's last acceptance passed over.
+     - the reference model's generation check on every request of the top tests, ``tid_late_random`` most of all, and the scheduler checker's ``generation_steps``, proved in ``job_scheduler-ownership``
+   * - OW4
+     - The text did not say whether a slot that is still stepping past owed generations, or waits with all of them owed, holds off higher slots under the rule that waiting slots are served lowest slot first.
+     - medium
+     - No fault. Only a slot that holds a free generation takes part in the choice of the request register, which the specification now says.
+     - top tests ``tid_stepping_other_slot`` and ``tid_all_owed`` (six jobs of slots 1 and 2 end while slot 0 waits)
+   * - OW5
+     - A beat of slot 0's packet is taken and slot 1 is armed so that both timers end in one cycle while slot 0's packet stalls. With one event a cycle at most, ``TIMEOUT`` could count 1 or 2.
+     - medium
+     - No fault. Each read that ends is reported in a cycle of its own and counted there, so ``TIMEOUT`` counts 2. The interface note now says so.
+     - top test ``tid_two_timeouts``
+   * - OW6
+     - A controller model that never sends the packet of a timed-out read leaves its identifier owed until reset. After 63 such reads in one slot the slot's job waits for good with ``STATUS.BUSY`` set, nothing at the registers shows why, and the text did not say so.
+     - medium
+     - Not a fault of the block, because the controller must answer every request. The interface note now says that this holds for a timed-out read too, that the slot then waits until a reset whose flush recovers it, and how a timeout test must be built.
+     - top test ``tid_all_owed`` (the wait with 63 owed generations), and the receiver checker's ``owed_set_by_timeout``, which finds no owed identifier after any reset of the top tests. No test waits for good.
+   * - OW7
+     - The receiver's entry list and the reset list left out the owed generations, and the text said that owed generations do not appear at the port, while late packets still arrive on ``s_sense_tid``.
+     - low
+     - Both lists name the owed generations, and the interface note names ``sense_req_tid``.
+     - a read of the specification and the interface note, since no test can show it
