@@ -8,6 +8,7 @@ Missed targets
 
 - The learner's scan, lists and overflow selection are proved at 4 slots and Z = 16 only (``learn_scan``, ``learn_lists``, ``learn_select``). At the product's 64 slots they did not decide after two attempts. Earlier forms of the lists and selection harnesses ran k-induction, pdr and bounded runs of 10 to 20 minutes each, and the present forms, in k-induction at depth 1 with bitwuzla, were still in their induction step when cut at 9 to 10 minutes (``learn_lists-order`` after 7 minutes of it, ``learn_select`` after 2, its model having taken 7 minutes to build). At that size the properties rest on the learner checker's assertions in simulation. The proofs of the cache's lines and miss registers are bounded, ``defect_cache-ownership`` at 24 cycles with all traffic and ``defect_cache-answer`` at 40 with the learner alone, so neither reaches the end of a fill with scheduler traffic, a learner write burst, its write response or the re-read after a failed write-back. The receiver proof is bounded at 30 cycles with its report watchdog cut to 8, and the decoder's iteration limit is proved in passes, not cycles.
 - CI on two cores (``.ci/run`` within 90 minutes, every build and step with half of its limit in hand) is not shown. A ``.ci/run`` of an earlier commit of this work, run under ``taskset`` on two CPUs (``nproc`` gives 2) while other work ran on the other six, was stopped after 51 minutes. By then its six Verilator builds had taken 3,054 s one after another (the Z = 256 top-level build 875 s and the decoder testbench 913 s, against half of the 1,800 s ``BUILD_TIMEOUT``), 27 of its 404 test runs had passed, and the scheduler's ownership proof had run pdr for 51 minutes beside them without an answer (``FORMAL_TIMEOUT`` 3,600 s). After that run the test-body units that Verilator compiles outside a group went to ``-O0``, the formal side moved behind ``make test`` on fewer than four cores, and the decoder testbench's tests moved into static class tasks whose units compile at ``-O0``, which took its build from 836 s to 275 s in ``make test ONLY='^dec_' JOBS=2`` on the shared machine (README, section Build and test). The scheduler's ownership proof then moved from pdr, which took 1,009 s in the last CI, to k-induction with lemmas, which passes in 10 s (``make formal``, the proof run alone). A second two-core run, of a commit with those changes and before the stress, meeting and mask-wait tests, was made under ``taskset`` while other work loaded the machine. Its Verilator builds took 1,298 s one after another, the longest the Z = 256 top level at 465 s, and ``make test`` (414 runs, none failed) and ``make coverage`` passed in about 63 minutes. It was stopped in ``make mutants``, so whether the whole run fits in 90 minutes on two cores is not measured. The mutant runs now end at their first error, which took ``make mutants`` from 495 s to 233 s on two jobs, and the tests added since add about 30 runs.
+- Synthesis's own timing report of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) misses 480 MHz by 379.3 ps (total -32,143.5 ps), and that of the decoder alone (``make synth SYNTH_TOP=bs_ldpc_decoder``) by 75.0 ps (total -2,022.9 ps). Every failing end is an output port or lies behind a register that also drives one. The report puts each output's 100.9 fF load on the cell that drives it (an OR3x1 into ``m_axi_araddr``, and an inverter that drives ``m_axi_arid`` and the address mux behind it), while synthesis builds for the buffer that the layout adds at every output. Its estimate of the layout with those buffers leaves 153 ps for the whole block, worst in the sense receiver's word queue, and 219 ps for the decoder. The layout of ``top_z16``, which has the same ports and loads, meets both corners. No RTL change was tried for it. Driving every output straight from a register with no other load is the next step. The worst internal paths move with any change of the text, as the learner's lists (``new_count_q``) and the cache's tag compares have shown between builds.
 
 Verification weaknesses
 -----------------------
@@ -43,7 +44,7 @@ Design weaknesses
 - The decoder's back end holds one pass record at a time, so a pass whose layer is shorter than the previous one can wait at issue. It never happens on the team's matrix, where every layer has 36 edges.
 - The receiver drops ``s_sense_tready`` for about three cycles when a later read starts right after a truncated or timed-out later read.
 - Z = 16 is the smallest reduced size: at Z = 8 the decoder's flip and parity reductions read 16 lanes of an 8-lane word, and the base matrix cannot be lifted without 4-cycles. At Z = 16 only ``smoke_z16``, ``learn_promote_z16`` and ``tid_wrap_late_z16`` run at the top level, because the other tests' error rates and stuck-cell counts are set for Z = 256.
-- Synthesis of the whole block at Z = 256 (``make synth SYNTH_TOP=bs_ldpc_top``) meets 480 MHz with +49.2 ps (total 0 ps, 320,736 cells), worst on the path from the address stage's registered index through the base add to the tag compares (``offered_tag_match_q``), and its own estimate of the layout leaves 142 ps on the same path. Before the cache served waiting owners oldest first, the same run gave +57 ps and left 5 ps in the estimate. We tried twice to form the whole address before the address register. A single add after the key select missed by 111 ps, and one add for each source with the select after them missed by 171 ps, because synthesis shared the two adds and built a ripple chain behind the learner's lookup valid. Both were dropped. The worst paths move with any change of the text. In this build the learner's lists have +50.1 ps from ``new_count_q`` to ``new_slot_q``, and a form of the cache's age matrix that kept only its upper half made synthesis rebuild that path 239.6 ps short of the clock. Other seeds of synthesis put the learner's capture select into its lists at -48 ps and the decoder's queue pop into its read pointer at +19 ps. The learner's path has not been changed.
-- The decoder front gates its RAM read enables with the reset input itself, so that input reaches the read data registers of the slot buffer's plane RAMs within one cycle. Synthesis sets the reset input false-path and does not time it. In the layout of ``top_z16`` (``make pnr``) it was the worst path after placement, 208.1 ps short at WC, and the setup repair after the clock tree mended it.
+- The decoder front gates its RAM read enables with the reset input itself, so that input reaches the read data registers of the slot buffer's plane RAMs within one cycle. Synthesis sets the reset input false-path and does not time it. In the layout of ``top_z16`` (``make pnr``) it was the worst path after placement, 269.1 ps short at WC, and the setup repair after the clock tree mended it.
+- A controller that never sends the packet of a timed-out read leaves that identifier owed until the next reset. After 63 such losses in one slot, that slot's requests wait for good with ``STATUS.BUSY`` set, and no register shows the owed generations. The interface note requires the controller to send every packet, and a reset with its flush recovers the block.
 - The unit proofs of ``top_z16`` let an x of the source take any value in the netlist in the units whose reference holds one, for example the reads of the slot buffer's plane RAMs past their 144 words. Under the stricter setting the slot buffer did not decide in 1,800 s.
 - ``make -n pnr`` runs the builds and removes their build folders, because its recipe calls make.

@@ -31,7 +31,7 @@ Bisect-LDPC is the soft-decision read-recovery path of an enterprise SSD control
 ## Features
 
 - APB4 register block with matrix load and a validated commit (layer sizes, column range, no column twice in a layer, every column used, at most four layers a column), LLR tables per page type and read mode, 16-deep job and completion queues, statistics and a level interrupt.
-- Job scheduler with three slots, generation-tagged sense requests, a reset flush handshake with the channel controller, escalation from hard retry to 2-bit and 3-bit soft and the mask-assisted step, defect lookups and prefetches, and the hand-off of cleanly decoded jobs to the learner.
+- Job scheduler with three slots, generation-tagged sense requests that pass over the identifiers of timed-out reads until their late packets arrive, a reset flush handshake with the channel controller, escalation from hard retry to 2-bit and 3-bit soft and the mask-assisted step, defect lookups and prefetches, and the hand-off of cleanly decoded jobs to the learner.
 - Sense receiver with read-disagreement plane, erased-page detection, and truncation, overrun, timeout and identifier checks.
 - Layered self-corrected offset min-sum decoder, one circulant per cycle across 256 lanes, with companded channel values, compressed check-node memory, a hazard scoreboard and early termination on a zero syndrome.
 - Output formatter with the outer CRC-32 check and a status beat per job.
@@ -91,15 +91,15 @@ Each figure names the make target that measured it. The targets are the customer
 | frame failures of 1,000 fixed-seed 3-bit frames at 20 iterations, RTL against floating-point BP | at most 1.5 times | 59 against 63, 0.94 times, no success on another word | `make fer` |
 | frame failures of 1,000 fixed-seed frames with 32 learned stuck cells, through the whole block, mask-assisted against unmasked | at most 0.5 times | 60 against 363 at w = 3.45, 0.17 times | `make mask-fer` |
 | cycles from the last sense beat to the first output beat of a mask-step decode, on a defect-map hit with the mask against the same planes without it, early termination off | no added cycle | 3,784 and 3,784 | `make test` (`defect_hit_no_cycle`) |
-| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | +49.2 ps, total 0 ps, worst on the table address into the defect cache's tag compares, 320,736 cells, 149 macros; synthesis's own estimate of the layout leaves 142 ps, on the same path (see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
-| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | +229 ps, total 0 ps, 193,201 cells, 113 macros; synthesis's own estimate of the layout leaves 50 ps | `make synth SYNTH_TOP=bs_ldpc_decoder` |
-| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +644.3 / +61.2 ps, BC +1,083.8 / +16.1 ps, 0 DRC, 0 unrouted, 52,830 cells (7,410 hold buffers) and 18 macros, routed netlist proved equal to the RTL, laid out on the RTL before the defect cache served waiting owners oldest first, which the slot buffer does not contain | `make pnr` (build `slot_buffer_z256`) |
-| whole block at Z = 16 after layout: worst setup and hold slack at WC and BC, DRC, unrouted nets, equivalence | at least 0 ps, clean, proved | WC +383.8 / +37.8 ps, BC +578.3 / +7.4 ps, 0 DRC, 0 unrouted, 270,974 cells (2,438 hold buffers) and 33 macros in 48,685 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
-| one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout | at least 0 ps, clean, proved | WC +1,221.0 / +44.9 ps, BC +1,334.0 / +16.0 ps, 0 DRC, 0 unrouted, routed netlist proved equal to the RTL, laid out on the RTL before the oldest-first change, which the RAM does not contain | `make pnr` (build `ram_app_z16`) |
+| worst setup slack, whole block at 480 MHz, slow corner, after synthesis and before layout | at least 0 ps | -379.3 ps in synthesis's own report (total -32,143.5 ps), every failing end an output port, worst from the defect cache's read ID register to `m_axi_araddr`; synthesis puts each output's 100.9 fF load on the cell that drives it and builds for the buffer that the layout adds, and its estimate of the layout with those buffers leaves 153 ps, worst in the sense receiver's word queue; 322,774 cells, 149 macros (missed in the report, see the known issues) | `make synth SYNTH_TOP=bs_ldpc_top` |
+| worst setup slack, decoder alone at Z = 256, same conditions | at least 0 ps | -75.0 ps in synthesis's own report (total -2,022.9 ps), from the issue stage's valid register, which also drives the `start_ready` output and its port load, to the fetch stage; its estimate of the layout leaves 219 ps; 193,487 cells, 113 macros (missed in the report, see the known issues) | `make synth SYNTH_TOP=bs_ldpc_decoder` |
+| slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, transition and capacitance limits, equivalence | at least 0 ps, clean, proved | WC +896.2 / +44.9 ps, BC +1,216.4 / +9.2 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, 52,068 cells (4,980 hold buffers) and 18 macros, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
+| whole block at Z = 16 after layout, same checks | at least 0 ps, clean, proved | WC +379.2 / +45.4 ps, BC +561.9 / +9.5 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, 272,376 cells (2,925 hold buffers) and 33 macros in 49,057 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
+| one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout, same checks | at least 0 ps, clean, proved | WC +1,147.1 / +27.6 ps, BC +1,275.4 / +6.3 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
 | line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.7%, 70 of 70 cover points, on the commit before the defect cache's oldest-first service of waiting lookups | `make test` then `make coverage` |
 | synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out, and on its routed netlist | `make gate-sim` |
 | formal proofs at small sizes | every listed proof passes | 20 of 20 pass, 15 full proofs, 4 bounded and 1 cover run (see the test plan); the learner's list proofs decide at 4 slots only (missed, see the known issues) | `make formal` |
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
 | register header against the interface note and the register model | no difference | 24 registers, 52 fields, 15 reset values and 30 codes, no difference | `make lint` |
 
-The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. This is release 1.0. On its RTL the whole block and the decoder at full size meet 480 MHz after synthesis, every layout build closes at both corners with no DRC fault or unrouted net and is proved equal to its RTL, the gate-level runs pass, and the FER, mask-assisted FER and protocol model targets are met, each by the make target named above. The slot buffer and RAM builds were laid out on the RTL before the defect cache's oldest-first service of waiting lookups, which they do not contain. The whole block is laid out at Z = 16 only. Synthesis's own estimate of the layout of the whole block at Z = 256 leaves 142 ps at 480 MHz, and the known issues give how its worst paths move with changes of the text.
+The channel model note gives the FER study and the cause of the miscorrections that the check-node limit of 7 removed. The layout note gives the builds and their checks. Every synthesis and layout figure above is taken with the ports of the layout note: each input driven by a small buffer, each output loaded with a receiving pin and a wire across the full-size die (100.9 fF) and held to 320 ps of transition. This is release 1.0. On its RTL every layout build closes at both corners with no DRC fault, unrouted net or transition or capacitance violation and is proved equal to its RTL, the gate-level runs pass, and the FER, mask-assisted FER and protocol model targets are met, each by the make target named above. The whole block is laid out at Z = 16 only. At Z = 256 synthesis's own report misses 480 MHz on the output ports, whose loads it puts on the cells that drive them, while its estimate of the layout, with the port buffers, leaves 153 ps (see the known issues).
