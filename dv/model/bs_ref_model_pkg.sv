@@ -157,6 +157,7 @@ package bs_ref_model_pkg;
     longint       start_cycle;  // first beat driven
     bit           counted_drop;  // the block counts this packet in TID_DROPS
     bit           timed_out_inside;  // the timeout fell inside the packet
+    bit           outcome_open;  // delivery or timeout, as the block decides
     int unsigned  beats_after_reset;
 
     function new();
@@ -169,6 +170,7 @@ package bs_ref_model_pkg;
       planes_made = 1'b0;
       counted_drop = 1'b0;
       timed_out_inside = 1'b0;
+      outcome_open = 1'b0;
       beats_after_reset = 0;
       fault.kind = FAULT_NONE;
       fault.param = 0;

@@ -107,6 +107,21 @@ module bs_tb_flash_model
   exact_gap_t       exact_gaps[logic [KEY_W-1:0]];
   exact_gap_t       gap_of[int unsigned];  // by record serial
   int unsigned      exact_gap_reads = 0;  // gaps seen exactly as planned
+  bit               gap_to_offer = 1'b0;  // a gap ends when the beat is offered, not taken
+  longint           offer_cycle = 0;  // cycle whose handshake the current beat could first make
+
+  // OPEN OUTCOMES
+  // A read of a key set here has no planned outcome. Its first beat may come so close to the
+  // timeout that the block may either take the packet or time the read out, and the test settles
+  // the record from the block's report with settle_timeout().
+  bit               open_outcome[logic [KEY_W-1:0]];
+
+  // PLACED TRAFFIC
+  // A read of a key in first_ready_at gets its packet ready in the given cycle of this model, as
+  // an exact gap from its request. While ready_with_beat is set, no request is taken except in
+  // the cycle in which that beat of the active packet, counted from 1, is offered.
+  longint           first_ready_at[logic [KEY_W-1:0]];
+  int unsigned      ready_with_beat = 0;
 
   // HELD PACKETS
   // A read whose fault is FAULT_HELD times out in the block, and its packet waits until the given
@@ -483,6 +498,14 @@ module bs_tb_flash_model
       default: rec.send_beats = rec.expected_beats;
     endcase
 
+    if (open_outcome.exists(rec.key)) begin
+      rec.outcome_open = 1'b1;
+      open_outcome.delete(rec.key);
+    end
+    if (first_ready_at.exists(rec.key)) begin
+      exact_gaps[rec.key] = '{gap: first_ready_at[rec.key] - cycle, after_beat: 0};
+      first_ready_at.delete(rec.key);
+    end
     if (rec.fault.kind == FAULT_LATE) declare_late(rec);
     if (exact_gaps.exists(rec.key)) plan_exact_gap(rec);
     if (hold_left.num() > 0) count_later_request(rec);
@@ -516,7 +539,7 @@ module bs_tb_flash_model
     gap_of[rec.serial] = plan;
     if (plan.after_beat != 0) return;
     rec.ready_cycle = cycle + plan.gap;
-    if (plan.gap >= timeout_cycles) begin
+    if (plan.gap >= timeout_cycles && !rec.outcome_open) begin
       rec.result = READ_TIMED_OUT;
       rec.counted_drop = 1'b1;
       late_reads++;
@@ -531,7 +554,7 @@ module bs_tb_flash_model
   // The first beat after a planned gap checks that the block took no beat in between.
   function automatic void check_exact_gap(int unsigned taken);
     exact_gap_t  plan = gap_of[active.serial];
-    longint      idle = cycle - active.last_activity - 1;
+    longint      idle = (gap_to_offer ? offer_cycle : cycle) - active.last_activity - 1;
     if (taken != plan.after_beat) return;
     if (idle != plan.gap)
       fail($sformatf(
@@ -560,6 +583,25 @@ module bs_tb_flash_model
     rec.urgent = rec.fault.after_next_request;
     late_reads++;
     if (model != null) model.observe_read_end(rec);
+  endfunction
+
+  // The block timed out an open read. A packet that had not started is owed and dropped whole,
+  // counted once. Whether a packet already started is counted is left to the test.
+  function automatic void settle_timeout(bs_sense_record rec);
+    rec.outcome_open = 1'b0;
+    rec.result = READ_TIMED_OUT;
+    rec.counted_drop = rec.beats_sent == 0;
+    rec.timed_out_inside = rec.beats_sent != 0;
+    late_reads++;
+    if (model != null) model.observe_read_end(rec);
+  endfunction
+
+  function automatic bs_sense_record open_read(int unsigned slot);
+    if (active != null && active.outcome_open && active.tid.slot == slot) return active;
+    foreach (pending[i]) begin
+      if (pending[i].outcome_open && pending[i].tid.slot == slot) return pending[i];
+    end
+    return null;
   endfunction
 
   function automatic bit eligible(bs_sense_record rec);
@@ -705,6 +747,7 @@ module bs_tb_flash_model
   initial begin
     int seed;
     bit accepted;
+    bit offering;
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     trace = $test$plusargs("FLASH_TRACE");
@@ -780,6 +823,7 @@ module bs_tb_flash_model
         if (sense_req_ready) begin
           accept_request();
           request_waiting = 1'b0;
+          ready_with_beat = 0;
         end else begin
           if (!request_waiting) request_valid_cycle = cycle;
           request_waiting = 1'b1;
@@ -844,9 +888,12 @@ module bs_tb_flash_model
       end
 
       // NEXT BEAT
+      offering = s_sense_tvalid && !accepted;
       if (!(s_sense_tvalid && !accepted)) begin
         if (active == null && !in_reset) start_next();
-        if (active != null && gap_left == 0) begin
+        offering = active != null && gap_left == 0;
+        if (offering) begin
+          offer_cycle = cycle + 1;
           s_sense_tvalid <= 1'b1;
           s_sense_tdata <= beat_data(active, beat);
           s_sense_tlast <= (beat + 1 == active.send_beats);
@@ -860,7 +907,8 @@ module bs_tb_flash_model
         end
       end
 
-      sense_req_ready <= ($urandom_range(99) < req_ready_pct);
+      if (ready_with_beat != 0) sense_req_ready <= offering && beat + 1 == ready_with_beat;
+      else sense_req_ready <= ($urandom_range(99) < req_ready_pct);
     end
   end
 
