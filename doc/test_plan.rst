@@ -167,6 +167,8 @@ Top-level tests
      - 600 hard, 2-bit and 3-bit jobs at a ``SENSE_TIMEOUT`` of 2,000. About one first read in six times out with its packet held until 0 to 200 later requests of its slot have been taken, a quarter of them exactly 64 so that the packet is ready when the generation comes round, and some later reads do the same. The other reads are cut short after 1 to 4 beats, stall under the timeout, come after a stray packet, come late at once or arrive whole, with the latency, gaps and backpressure changed every 40 jobs. Held packets still waiting when the jobs have ended are sent then. ``TID_DROPS`` must equal the packets the flash model sent to be dropped, every scheduler lookup must carry the identifier of its 3-bit request, and in every slot some held packet must outlive 64 later requests of that slot
    * - ``tid_all_owed``
      - 63 reads of slot 0 time out with their packets held, and the slot's next read (generation 0) is cut short. The request of the next job in slot 0 must then wait while six jobs end OK in slots 1 and 2 and four timeouts pass. After one held packet has been sent, the request must carry that packet's generation. Once the other 62 have been sent, the next request of slot 0 must carry the generation after it, and ``TID_DROPS`` must count 63
+   * - ``tid_ring_after_all_owed``
+     - every generation of slot 0 times out with its packet held, the slot's last one too, at a ``SENSE_TIMEOUT`` of 1,000. In 19 rounds a job waits in slot 0 while a job of slot 1 runs, and the late packet of one generation is released 0 to 126 cycles after the take in steps of 7, one or three generations ahead of the slot's stepping place, just behind it or 20 behind. The request must carry the freed generation, never the slot's last one, at most 144 cycles after the late packet's first beat (one trip round the ring at two cycles a generation, and 16 more), and some rounds must find it only on the next trip. The job of slot 1 must offer its request no more than 2 cycles later than with slot 0 reading, which the test measures first. Each waiting read times out with its packet held again, so every round starts with all 64 generations owed. ``TID_DROPS`` must count all 83 late packets, and once they have been sent the next request must carry the generation after the slot's last
    * - ``flow_hazard_top``
      - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
    * - ``flow_stats_saturate``

@@ -910,6 +910,7 @@ module tb_top;
   `include "tests_stress.svh"
   `include "tests_meet.svh"
   `include "tests_tid.svh"
+  `include "tests_owed.svh"
 `endif
 
   // TEST DISPATCH
