@@ -4,11 +4,68 @@ localparam int unsigned OWED_RING_ROUNDS = 19;  // release offsets 0 to 126 in s
 localparam int unsigned OWED_RING_TIMEOUT = 1000;
 localparam int unsigned OWED_OTHER_GAP = 600;  // keeps slot 1's packet behind the late one
 localparam int unsigned OWED_OFFER_SLACK = 2;  // cycles over the idle offer latency
+localparam int unsigned OWED_EXPIRY_TIMEOUT = 1500;
+localparam int unsigned OWED_EXPIRY_FREE = 4;  // cycles before the timer's end with a free outcome
+localparam int unsigned OWED_HELD_ROUNDS = 5;
+localparam int unsigned OWED_TRUNCATED_BEATS = 20;  // the later read ahead of the held beat
+
+// PROBES
+// Read ends reported to the scheduler, which settle the open reads of the expiry test, and the
+// first beats the block takes, in the count of the flash model.
+longint      owed_report_cycle[NUM_SLOTS];
+longint      owed_first_beat[logic [TID_W-1:0]];
+longint      owed_first_offer[logic [TID_W-1:0]];
+bit          owed_in_packet = 1'b0;
+bit          owed_offering = 1'b0;
+int unsigned owed_settled = 0;
+
+always @(posedge clk) begin
+  bs_sense_record read;
+  int unsigned    slot;
+  longint         now;
+  now = cycle + 1;
+  if (rst_n !== 1'b1 || model == null) begin
+    owed_in_packet = 1'b0;
+    owed_offering  = 1'b0;
+  end else begin
+    if (s_sense_tvalid === 1'b1 && !owed_in_packet && !owed_offering) begin
+      owed_first_offer[s_sense_tid] = now;
+      owed_offering = 1'b1;
+    end
+    if (s_sense_tvalid === 1'b1 && s_sense_tready === 1'b1) begin
+      if (!owed_in_packet) owed_first_beat[s_sense_tid] = now;
+      owed_in_packet = s_sense_tlast !== 1'b1;
+      owed_offering  = 1'b0;
+    end
+    if (dut.rx_link.done_valid === 1'b1) begin
+      slot = dut.rx_link.done_slot;
+      if (slot < NUM_SLOTS) begin
+        owed_report_cycle[slot] = now;
+        read = flash.open_read(slot);
+        if (read != null && read.result == READ_PENDING) begin
+          if (dut.rx_link.done_status == STATUS_TIMEOUT) begin
+            flash.settle_timeout(read);
+            owed_settled++;
+          end else begin
+            tb_error($sformatf(
+                     "slot %0d reports status %0d while its packet tid 0x%02h is still sent",
+                     slot,
+                     dut.rx_link.done_status,
+                     read.send_tid
+                     ));
+          end
+        end
+      end
+    end
+  end
+end
 
 // HELPERS
 task automatic owed_setup(input int unsigned timeout);
   tid_setup();
   meet_clear_probes();
+  owed_first_beat.delete();
+  owed_first_offer.delete();
   reg_write_ok(ADDR_SENSE_TIMEOUT, timeout);
   tid_quiet_channel();
 endtask
@@ -222,4 +279,225 @@ task automatic test_tid_ring_after_all_owed();
   tid_expect_drops(TID_GENERATIONS + OWED_RING_ROUNDS);
 endtask
 
+// Outcome of one read whose first beat came near the end of its timer.
+typedef struct {
+  tid_t             tid;
+  longint           armed;
+  longint           offered;
+  longint           taken;
+  status_e          status;
+  longint           drops;
+  bit               free;
+} owed_expiry_t;
+
+// Judges a read whose job has ended. A first beat taken by the end of the timer continues the
+// read, and one taken later leaves the packet owed until that beat, which is dropped and counted.
+// A beat taken up to OWED_EXPIRY_FREE cycles before the end may meet either outcome, and a timed
+// out read whose beat was taken by the report may count its packet as dropped or not.
+task automatic owed_judge_expiry(input bs_ref_job job, input bs_sense_record read,
+                                 input longint drops_before, input longint timeouts_before,
+                                 inout owed_expiry_t outcome);
+  logic [31:0] drops;
+  logic [31:0] timeouts;
+  longint      waited;
+  bit          timed_out;
+  reg_read_ok(stat_register(STAT_TID_DROPS), drops);
+  reg_read_ok(stat_register(STAT_TIMEOUT), timeouts);
+  outcome.tid     = read.tid;
+  outcome.armed   = read.accept_cycle;
+  outcome.offered = owed_first_offer.exists(read.tid) ? owed_first_offer[read.tid] : -1;
+  outcome.taken   = owed_first_beat.exists(read.tid) ? owed_first_beat[read.tid] : -1;
+  outcome.status  = job.status;
+  outcome.drops   = drops - drops_before;
+  waited          = outcome.taken - outcome.armed;
+  timed_out       = job.status == STATUS_TIMEOUT;
+  outcome.free    = waited + OWED_EXPIRY_FREE > OWED_EXPIRY_TIMEOUT &&
+      waited <= OWED_EXPIRY_TIMEOUT;
+  $display(
+      "expiry: tid 0x%02h, first beat offered %0d and taken %0d cycles after the arm, %s, TID_DROPS %0d",
+      read.tid, outcome.offered - outcome.armed, waited, job.status.name(), outcome.drops);
+
+  if (outcome.taken < 0 || job.state != JOB_DONE) begin
+    tb_error($sformatf("tid 0x%02h: no first beat taken or %s not done", read.tid, job.describe()));
+    return;
+  end
+  if (!outcome.free && timed_out != (waited > OWED_EXPIRY_TIMEOUT))
+    tb_error($sformatf(
+             "tid 0x%02h: first beat taken %0d cycles after the arm with SENSE_TIMEOUT %0d, the read ended %s",
+             read.tid,
+             waited,
+             OWED_EXPIRY_TIMEOUT,
+             job.status.name()
+             ));
+  if (timeouts - timeouts_before != 32'(timed_out))
+    tb_error($sformatf(
+             "tid 0x%02h: TIMEOUT counted %0d for a read that ended %s",
+             read.tid,
+             timeouts - timeouts_before,
+             job.status.name()
+             ));
+  if (!timed_out && outcome.drops != 0)
+    tb_error($sformatf(
+             "tid 0x%02h: TID_DROPS counted %0d for a read taken whole", read.tid, outcome.drops));
+  if (timed_out && outcome.taken > owed_report_cycle[read.tid.slot] && outcome.drops != 1)
+    tb_error($sformatf(
+             "tid 0x%02h: TID_DROPS counted %0d for a late packet that began after the timeout",
+             read.tid,
+             outcome.drops
+             ));
+  if (timed_out && outcome.drops > 1)
+    tb_error($sformatf("tid 0x%02h: TID_DROPS counted %0d for one packet", read.tid, outcome.drops
+             ));
+
+  // the model takes the block's count where the rule leaves it free
+  if (timed_out && outcome.drops <= 1 && longint'(model.stat[STAT_TID_DROPS]) != drops) begin
+    if (outcome.drops == 1) begin
+      model.observe_drop();
+      flash.drops_sent++;
+    end else begin
+      model.stat[STAT_TID_DROPS]--;
+      model.tid_drops_total--;
+      flash.drops_sent--;
+    end
+  end
+endtask
+
+// A later read of slot 0 whose first beat is offered delta cycles from the end of its timer,
+// right behind the truncated later reads of the next slots: 20 beats of slot 1, then one beat of
+// slot 2 when there are two. The receiver is still finishing them when the beat arrives.
+task automatic owed_expiry_behind(input int delta, input int unsigned count,
+                                  output owed_expiry_t outcome);
+  logic [29:0] key;
+  logic [29:0] keys[$];
+  bs_ref_job   job;
+  bs_ref_job   ahead[$];
+  logic [31:0] value;
+  longint      drops_before;
+  longint      timeouts_before;
+  longint      ready_at;
+  int unsigned beats;
+  outcome.taken = -1;
+  reg_read_ok(stat_register(STAT_TID_DROPS), value);
+  drops_before = value;
+  reg_read_ok(stat_register(STAT_TIMEOUT), value);
+  timeouts_before = value;
+  for (int n = 0; n <= int'(count); n++) begin
+    key = flow_new_key();
+    flash.set_page(key, owed_ring(delta + 10 * n), RBER_SOFT2);
+    if (n > 0) begin
+      flash.add_fault(key, FAULT_NONE);
+      flash.add_fault(key, FAULT_TRUNCATE, (n == 1) ? OWED_TRUNCATED_BEATS - 1 : 0);
+    end
+    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_SOFT2);
+    keys.push_back(key);
+    if (n > 0) ahead.push_back(defect_last_job());
+    else job = defect_last_job();
+  end
+
+  // the later read's gap, set once the first read has taken the key's plan
+  owed_wait_request(job);
+  flash.exact_gaps[keys[0]] = '{gap: OWED_EXPIRY_TIMEOUT + delta - 1, after_beat: 0};
+  flash.open_outcome[keys[0]] = 1'b1;
+  owed_wait_request(job, 2);
+  if (job.records.size() < 2) return;
+  ready_at = job.records[1].accept_cycle + OWED_EXPIRY_TIMEOUT + delta - 1;
+  for (int n = count; n > 0; n--) begin
+    beats = (n == 1) ? OWED_TRUNCATED_BEATS : 1;
+    ready_at -= beats;
+    if (ahead[n-1].reads != 1) tb_error("a later read went ahead of slot 0's");
+    flash.first_ready_at[keys[n]] = ready_at;
+  end
+  foreach (ahead[i]) begin
+    owed_wait_request(ahead[i], 2);
+    if (ahead[i].records.size() < 2 || ahead[i].records[1].accept_cycle >= ready_at)
+      tb_error($sformatf("%s asked for its later read too late", ahead[i].describe()));
+  end
+  wait_idle();
+
+  foreach (ahead[i]) begin
+    if (ahead[i].state != JOB_DONE || ahead[i].status != STATUS_TRUNCATED ||
+        ahead[i].cpl.step != STEP_SOFT2)
+      tb_error($sformatf(
+               "%s ended %s in step %0d, expected a truncated 2-bit read",
+               ahead[i].describe(),
+               ahead[i].status.name(),
+               ahead[i].cpl.step
+               ));
+  end
+  owed_judge_expiry(job, job.records[1], drops_before, timeouts_before, outcome);
+endtask
+
+// The first beat of a read of slot 0 is taken from 6 cycles before the end of its timer to 3
+// after it, a round each. Then it is offered from 4 cycles before the end to the end right behind
+// truncated later reads of other slots, which the receiver is still finishing, so that it holds
+// the beat inside or at the port. Each outcome must follow the rule, and slot 0 then goes once
+// round the ring, where every generation of the rounds must be issued again.
+task automatic test_tid_expiry_first_beat();
+  logic [29:0]    key;
+  bs_ref_job      job;
+  owed_expiry_t   outcomes[$];
+  owed_expiry_t   outcome;
+  logic [31:0]    value;
+  longint         drops_before;
+  longint         timeouts_before;
+  int unsigned    held_over = 0;
+  int unsigned    timed_out = 0;
+  int unsigned    gens[$];
+  bit             issued[TID_GENERATIONS];
+  owed_setup(OWED_EXPIRY_TIMEOUT);
+  flash.gap_to_offer = 1'b1;
+
+  // first beat at the port, nothing ahead of it
+  for (int delta = -6; delta <= 3; delta++) begin
+    key = flow_new_key();
+    flash.set_page(key, owed_ring(delta), RBER_HARD);
+    flash.exact_gaps[key] = '{gap: OWED_EXPIRY_TIMEOUT + delta - 1, after_beat: 0};
+    if (delta <= 0 && delta + int'(OWED_EXPIRY_FREE) > 0) flash.open_outcome[key] = 1'b1;
+    reg_read_ok(stat_register(STAT_TID_DROPS), value);
+    drops_before = value;
+    reg_read_ok(stat_register(STAT_TIMEOUT), value);
+    timeouts_before = value;
+    tid_run_one(key);
+    job = defect_last_job();
+    if (job.record == null) continue;
+    owed_judge_expiry(job, job.record, drops_before, timeouts_before, outcome);
+    outcomes.push_back(outcome);
+  end
+
+  // first beat right behind truncated later reads of slot 1, or of slots 1 and 2
+  flow_set_iter_limits(1, 20, 20, 20);
+  for (int round = 0; round < 2 * int'(OWED_HELD_ROUNDS); round++) begin
+    owed_expiry_behind(round % OWED_HELD_ROUNDS - 4, 1 + round / OWED_HELD_ROUNDS, outcome);
+    if (outcome.taken < 0) continue;
+    outcomes.push_back(outcome);
+    if (outcome.taken > outcome.offered) held_over++;
+  end
+  flow_set_iter_limits(20, 20, 20, 20);
+  foreach (outcomes[i]) timed_out += outcomes[i].status == STATUS_TIMEOUT;
+  $display(
+      "expiry: %0d rounds, %0d timed out (%0d settled on the block's report), %0d first beats held back by the receiver",
+      outcomes.size(), timed_out, owed_settled, held_over);
+  if (held_over == 0) tb_error("the receiver held back no first beat");
+
+  // once round the ring of slot 0
+  foreach (outcomes[i]) if (outcomes[i].tid.slot == 0) gens.push_back(outcomes[i].tid.gen);
+  for (int n = 1; n <= int'(TID_GENERATIONS); n++) begin
+    key = flow_new_key();
+    flash.set_page(key, n % pool_size, RBER_CLEAN);
+    flash.add_fault(key, FAULT_TRUNCATE, 0);
+    tid_run_one(key);
+    job = defect_last_job();
+    if (job.record != null) issued[job.record.tid.gen] = 1'b1;
+  end
+  foreach (gens[i]) begin
+    if (!issued[gens[i]])
+      tb_error($sformatf(
+               "generation %0d of slot 0 was not issued again once round the ring", gens[i]));
+  end
+  $display("ring: %0d generations of the rounds issued again", gens.size());
+  flow_finish();
+  tid_expect_drops(flash.drops_sent);
+endtask
+
 `BS_TEST("tid_ring_after_all_owed", test_tid_ring_after_all_owed)
+`BS_TEST("tid_expiry_first_beat", test_tid_expiry_first_beat)
