@@ -1,9 +1,11 @@
 // SETTINGS
+localparam int unsigned OWED_TIMEOUT = 400;
 localparam int unsigned OWED_RING_BOUND = 2 * TID_GENERATIONS + 16;  // late packet to request
 localparam int unsigned OWED_RING_ROUNDS = 19;  // release offsets 0 to 126 in steps of 7
 localparam int unsigned OWED_RING_TIMEOUT = 1000;
 localparam int unsigned OWED_OTHER_GAP = 600;  // keeps slot 1's packet behind the late one
 localparam int unsigned OWED_OFFER_SLACK = 2;  // cycles over the idle offer latency
+localparam int unsigned OWED_STEPPED = 40;  // owed generations the stepping slot passes
 localparam int unsigned OWED_EXPIRY_TIMEOUT = 1500;
 localparam int unsigned OWED_EXPIRY_FREE = 4;  // cycles before the timer's end with a free outcome
 localparam int unsigned OWED_HELD_ROUNDS = 5;
@@ -105,6 +107,16 @@ task automatic owed_time_out(output int unsigned gen);
   flash.add_fault(key, FAULT_HELD, TID_HOLD_FOREVER);
   tid_run_one(key);
   tid_expect_job(defect_last_job(), STATUS_TIMEOUT, tid_of(0, gen));
+endtask
+
+// A job in slot 0 cut short at its first beat.
+task automatic owed_cut_short();
+  logic [29:0] key = flow_new_key();
+  int unsigned gen = owed_next_gen(0);
+  flash.set_page(key, gen % pool_size, RBER_CLEAN);
+  flash.add_fault(key, FAULT_TRUNCATE, 0);
+  tid_run_one(key);
+  tid_expect_job(defect_last_job(), STATUS_TRUNCATED, tid_of(0, gen));
 endtask
 
 // Cycles from a job's submit to the first offer of its request, with slot 0 waiting 300 cycles
@@ -499,5 +511,87 @@ task automatic test_tid_expiry_first_beat();
   tid_expect_drops(flash.drops_sent);
 endtask
 
+// Slot 0 steps past 40 owed generations, and later waits with every generation owed, while jobs
+// of slots 1 and 2 are submitted. Their requests must be offered as soon as with slot 0 reading.
+task automatic test_tid_stepping_other_slot();
+  logic [29:0] key;
+  bs_ref_job   waiting;
+  bs_ref_job   others[NUM_SLOTS];
+  longint      idle_latency[NUM_SLOTS];
+  longint      submitted[NUM_SLOTS];
+  logic [31:0] status;
+  int unsigned offered;
+  int unsigned gen;
+  int unsigned expected;
+  owed_setup(OWED_TIMEOUT);
+  owed_idle_latency(idle_latency);
+
+  // 40 generations owed right after the slot's last one
+  for (int n = 0; n < int'(OWED_STEPPED); n++) owed_time_out(gen);
+  for (int n = OWED_STEPPED; n < int'(TID_GENERATIONS); n++) owed_cut_short();
+
+  for (int phase = 0; phase < 2; phase++) begin
+    if (phase == 0) expected = owed_next_gen(0);
+    model.slot_free_known[0] = 1'b0;
+    key = flow_new_key();
+    flash.set_page(key, phase, RBER_CLEAN);
+    flash.add_fault(key, FAULT_HELD, TID_HOLD_FOREVER);
+    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    waiting = defect_last_job();
+    offered = tid_offered[0];
+    for (int s = 1; s < int'(NUM_SLOTS); s++) begin
+      key = flow_new_key();
+      flash.set_page(key, phase + s, RBER_CLEAN);
+      owed_submit(key, submitted[s]);
+      others[s] = defect_last_job();
+    end
+    for (int s = 1; s < int'(NUM_SLOTS); s++) owed_wait_request(others[s]);
+    $display("%s: slot 0 offered in %0d cycles so far", phase == 0 ? "stepping" : "all owed",
+             tid_offered[0] - offered);
+    for (int s = 1; s < int'(NUM_SLOTS); s++) begin
+      owed_expect_prompt(others[s], s, submitted[s], idle_latency[s], s > 1 ? others[s-1] : null);
+      if (waiting.record != null && others[s].record != null &&
+          waiting.record.valid_cycle < others[s].record.valid_cycle)
+        tb_error($sformatf(
+                 "slot 0 offered its request before slot %0d, so it did not step meanwhile", s));
+    end
+
+    if (phase == 0) begin
+      // this job's generation and the rest owed too
+      owed_wait_request(waiting);
+      wait_idle();
+      tid_expect_job(waiting, STATUS_TIMEOUT, tid_of(0, expected));
+      for (int n = OWED_STEPPED + 1; n < int'(TID_GENERATIONS); n++) owed_time_out(gen);
+      expected = owed_ring(gen - 20);
+    end else begin
+      for (int s = 1; s < int'(NUM_SLOTS); s++) begin
+        longint start = cycle;
+        while (others[s].state != JOB_DONE && cycle - start < TID_WAIT_LIMIT) @(posedge clk);
+      end
+      wait_cycles(4 * OWED_TIMEOUT);
+      reg_read_ok(ADDR_STATUS, status);
+      if (tid_offered[0] != offered || waiting.reads != 0 || !status[2])
+        tb_error($sformatf(
+                 "slot 0 offered a request in %0d cycles with every generation owed, STATUS 0x%08h",
+                 tid_offered[0] - offered,
+                 status
+                 ));
+      for (int s = 1; s < int'(NUM_SLOTS); s++) begin
+        if (others[s].state != JOB_DONE || others[s].status != STATUS_OK)
+          tb_error($sformatf("%s did not end OK while slot 0 waited", others[s].describe()));
+      end
+      if (flash.release_held(1'b0, tid_of(0, expected)) != 1)
+        tb_error($sformatf("no held packet of tid 0x%02h", tid_of(0, expected)));
+      owed_wait_request(waiting);
+      wait_idle();
+      tid_expect_job(waiting, STATUS_TIMEOUT, tid_of(0, expected));
+    end
+  end
+  void'(flash.release_held());
+  flow_finish();
+  tid_expect_drops(TID_GENERATIONS + 1);
+endtask
+
 `BS_TEST("tid_ring_after_all_owed", test_tid_ring_after_all_owed)
 `BS_TEST("tid_expiry_first_beat", test_tid_expiry_first_beat)
+`BS_TEST("tid_stepping_other_slot", test_tid_stepping_other_slot)
