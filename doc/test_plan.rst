@@ -173,6 +173,8 @@ Top-level tests
      - at a ``SENSE_TIMEOUT`` of 1,500 the first beat of a hard read of slot 0 is taken from 6 cycles before the end of its timer to 3 after it, a round each (``SENSE_TIMEOUT`` - 6 to ``SENSE_TIMEOUT`` + 3 cycles after the request was taken). Then the first beat of a 2-bit read of slot 0 is offered from 4 cycles before the end to the end, right behind a truncated 2-bit read of slot 1 of 20 beats, which the receiver is still finishing when the beat arrives, and behind that read and a one-beat truncated 2-bit read of slot 2, which makes the receiver hold the first beat at the port, as it must in some round. A first beat taken more than 3 cycles before the end must continue the read, and one taken after the end must time it out with the late packet dropped and counted once in ``TID_DROPS``. Between the two either outcome may occur, ``TIMEOUT`` must count the read exactly when it timed out, and a timed-out read whose first beat was taken by the receiver's report may count its packet in ``TID_DROPS`` or not. Slot 0 then goes once round the ring, and every generation of the rounds must be issued again, so that none was left owed
    * - ``tid_stepping_other_slot``
      - with slot 0 waiting 300 cycles for its packet, jobs of slots 1 and 2 are submitted three times to measure the cycles from ``JOB_SUBMIT`` to their requests. Then 40 reads of slot 0 time out with their packets held and 24 are cut short, so that the next request of slot 0 steps past 40 owed generations, and later all 64 generations of slot 0 are owed. In both states a job is taken into slot 0 and jobs of slots 1 and 2 are submitted behind it. Their requests must come before slot 0's and no more than 2 cycles later than measured, and while slot 0 waits with all generations owed they must end OK and slot 0 must offer nothing until one late packet has been sent
+   * - ``tid_two_timeouts``
+     - at a ``SENSE_TIMEOUT`` of 400 the hard packet of slot 0 stops for 800 cycles after its 100th beat, and the flash model takes the request of slot 1 only in the cycle of that beat, so both timers end in one cycle. The packet of slot 1 is held. Both jobs must end TIMEOUT, ``TIMEOUT`` must count 2 and ``TID_DROPS`` 0. Then 64 pairs of jobs take slots 0 and 1 once round the ring, the first of each pair waiting 150 cycles for its one-beat packet so that the second takes slot 1. Slot 0's timed-out generation must be issued again and slot 1's must be skipped, the only skip. Once the held packet has been sent, ``TID_DROPS`` must count 1
    * - ``flow_hazard_top``
      - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
    * - ``flow_stats_saturate``

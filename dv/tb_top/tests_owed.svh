@@ -10,6 +10,7 @@ localparam int unsigned OWED_EXPIRY_TIMEOUT = 1500;
 localparam int unsigned OWED_EXPIRY_FREE = 4;  // cycles before the timer's end with a free outcome
 localparam int unsigned OWED_HELD_ROUNDS = 5;
 localparam int unsigned OWED_TRUNCATED_BEATS = 20;  // the later read ahead of the held beat
+localparam int unsigned OWED_STALL_BEAT = 100;  // beats before the packet of slot 0 stalls
 
 // PROBES
 // Read ends reported to the scheduler, which settle the open reads of the expiry test, and the
@@ -592,6 +593,92 @@ task automatic test_tid_stepping_other_slot();
   tid_expect_drops(TID_GENERATIONS + 1);
 endtask
 
+// Slot 0's packet stalls after 100 beats, and slot 1's request is taken in the cycle of that
+// hundredth beat, so both timers end in one cycle. Both reads must time out and count twice.
+// Slot 1's packet is held, so its identifier stays owed while 64 pairs of jobs take both slots
+// round the ring. Slot 0's identifier must come round again and slot 1's must be skipped.
+task automatic test_tid_two_timeouts();
+  logic [29:0] key;
+  logic [29:0] key_stalled;
+  logic [29:0] key_held;
+  bs_ref_job   stalled;
+  bs_ref_job   held;
+  bs_ref_job   job;
+  logic [31:0] value;
+  bit          issued[NUM_SLOTS][TID_GENERATIONS];
+  int unsigned gen_stalled;
+  int unsigned gen_held;
+  longint      beat_cycle;
+  int unsigned beats;
+  owed_setup(OWED_TIMEOUT);
+
+  key_stalled = flow_new_key();
+  key_held = flow_new_key();
+  flash.set_page(key_stalled, 1, RBER_CLEAN);
+  flash.set_page(key_held, 2, RBER_CLEAN);
+  flash.exact_gaps[key_stalled] = '{gap: 2 * OWED_TIMEOUT, after_beat: OWED_STALL_BEAT};
+  flash.add_fault(key_held, FAULT_HELD, TID_HOLD_FOREVER);
+  flow_submit(flow_new_tag(), key_stalled, PAGE_LOWER, STEP_HARD, STEP_HARD);
+  stalled = defect_last_job();
+  owed_wait_request(stalled);
+  flash.ready_with_beat = OWED_STALL_BEAT;
+  flow_submit(flow_new_tag(), key_held, PAGE_LOWER, STEP_HARD, STEP_HARD);
+  held = defect_last_job();
+  owed_wait_request(held);
+  beat_cycle = stalled.record.last_activity;
+  beats = stalled.record.beats_sent;
+  flash.req_ready_pct = 100;
+  wait_idle();
+
+  tid_expect_job(stalled, STATUS_TIMEOUT, tid_of(0, 1));
+  tid_expect_job(held, STATUS_TIMEOUT, tid_of(1, 1));
+  if (stalled.record == null || held.record == null) return;
+  gen_stalled = stalled.record.tid.gen;
+  gen_held = held.record.tid.gen;
+  $display(
+      "two timeouts: slot 0 beat %0d taken in %0d, slot 1 armed in %0d, reports in %0d and %0d",
+      beats, beat_cycle, held.record.accept_cycle, owed_report_cycle[0], owed_report_cycle[1]);
+  if (held.record.accept_cycle != beat_cycle || beats != OWED_STALL_BEAT)
+    tb_error("slot 1's request was not taken in the cycle of slot 0's last beat before the stall");
+  reg_read_ok(stat_register(STAT_TIMEOUT), value);
+  if (value != 2) tb_error($sformatf("TIMEOUT counts %0d for two reads that timed out", value));
+  reg_read_ok(stat_register(STAT_TID_DROPS), value);
+  if (value != 0) tb_error($sformatf("TID_DROPS counts %0d before the late packet", value));
+
+  // pairs: slot 0 reads after 150 idle cycles, slot 1 is cut short at once
+  for (int n = 0; n < int'(TID_GENERATIONS); n++) begin
+    key = flow_new_key();
+    flash.set_page(key, n % pool_size, RBER_CLEAN);
+    flash.exact_gaps[key] = '{gap: 150, after_beat: 0};
+    flash.add_fault(key, FAULT_TRUNCATE, 0);
+    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    key = flow_new_key();
+    flash.set_page(key, (n + 1) % pool_size, RBER_CLEAN);
+    flash.add_fault(key, FAULT_TRUNCATE, 0);
+    flow_submit(flow_new_tag(), key, PAGE_LOWER, STEP_HARD, STEP_HARD);
+    wait_idle();
+    for (int i = model.jobs.size() - 2; i < model.jobs.size(); i++) begin
+      job = model.jobs[i];
+      if (job.record != null && job.record.tid.slot < NUM_SLOTS)
+        issued[job.record.tid.slot][job.record.tid.gen] = 1'b1;
+    end
+  end
+  if (!issued[0][gen_stalled])
+    tb_error($sformatf(
+             "generation %0d of slot 0 was not issued again after its timeout", gen_stalled));
+  if (issued[1][gen_held])
+    tb_error($sformatf(
+             "generation %0d of slot 1 was issued while its late packet was owed", gen_held));
+  $display("ring: %0d generations skipped", model.generations_skipped);
+  if (model.generations_skipped != 1)
+    tb_error($sformatf("%0d generations skipped, one expected", model.generations_skipped));
+
+  void'(flash.release_held());
+  flow_finish();
+  tid_expect_drops(1);
+endtask
+
 `BS_TEST("tid_ring_after_all_owed", test_tid_ring_after_all_owed)
 `BS_TEST("tid_expiry_first_beat", test_tid_expiry_first_beat)
 `BS_TEST("tid_stepping_other_slot", test_tid_stepping_other_slot)
+`BS_TEST("tid_two_timeouts", test_tid_two_timeouts)
