@@ -328,7 +328,7 @@ Every entry the block writes to DRAM is compared field by field, CRC-16 included
 
 Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, the learner's second lookups of a corrupt entry counted with the lookups, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
 
-The block reference model also checks the generation of every sense request. A generation is owed from the timeout of a read that saw no beat of its packet until the first beat of that packet arrives. No request may carry a generation that was owed in any cycle it was offered, and a request steps its slot's generation by one, past owed generations only. A skipped generation must have been owed at some time since the slot's last request, because the block may choose the generation before it loads the request.
+The block reference model also checks the generation of every sense request. A generation is owed from the timeout of a read whose packet had not started up to the cycle after the handshake of that packet's first beat. No request may carry a generation that was owed in any cycle it was offered, and a request steps its slot's generation by one, past owed generations only. A skipped generation must have been owed at some time since the slot's last request, because the block may choose the generation before it loads the request.
 
 Where a first beat comes so close to the end of its timer that either outcome is allowed, the flash model gives the read no planned outcome. A probe on the receiver's report to the scheduler settles it: a timeout report ends the read as timed out in the model, and a read that is not reported timed out is delivered when its packet ends. The test then judges the outcome against the rule and gives the model the block's ``TID_DROPS`` count where the rule leaves it free.
 

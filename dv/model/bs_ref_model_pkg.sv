@@ -670,13 +670,14 @@ package bs_ref_model_pkg;
     endfunction
 
     // A request steps its slot's generation by one, past owed generations only. It must not carry
-    // a generation owed in any cycle it was offered. A skipped generation must have been owed at
-    // some time since the slot's last request, because the block may choose ahead of the load.
+    // a generation owed in any cycle it was offered, and an identifier stays owed in the cycle
+    // after its late packet's first beat. A skipped generation must have been owed at some time
+    // since the slot's last request, because the block may choose ahead of the load.
     function void check_generation(bs_sense_record rec);
       int unsigned slot = rec.tid.slot;
       int unsigned step;
       logic [GEN_W-1:0] gen;
-      if (owed_since(slot, rec.tid.gen, rec.valid_cycle)) begin
+      if (owed_since(slot, rec.tid.gen, rec.valid_cycle - 1)) begin
         error($sformatf(
               "sense request tid 0x%02h offered from cycle %0d while its late packet is owed",
               rec.tid,
