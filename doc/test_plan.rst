@@ -168,7 +168,7 @@ Top-level tests
    * - ``tid_all_owed``
      - 63 reads of slot 0 time out with their packets held, and the slot's next read (generation 0) is cut short. The request of the next job in slot 0 must then wait while six jobs end OK in slots 1 and 2 and four timeouts pass. After one held packet has been sent, the request must carry that packet's generation. Once the other 62 have been sent, the next request of slot 0 must carry the generation after it, and ``TID_DROPS`` must count 63
    * - ``tid_ring_after_all_owed``
-     - every generation of slot 0 times out with its packet held, the slot's last one too, at a ``SENSE_TIMEOUT`` of 1,000. In 19 rounds a job waits in slot 0 while a job of slot 1 runs, and the late packet of one generation is released 0 to 126 cycles after the take in steps of 7, one or three generations ahead of the slot's stepping place, just behind it or 20 behind. The request must carry the freed generation, never the slot's last one, at most 144 cycles after the late packet's first beat (one trip round the ring at two cycles a generation, and 16 more), and some rounds must find it only on the next trip. The job of slot 1 must offer its request no more than 2 cycles later than with slot 0 reading, which the test measures first. Each waiting read times out with its packet held again, so every round starts with all 64 generations owed. ``TID_DROPS`` must count all 83 late packets, and once they have been sent the next request must carry the generation after the slot's last
+     - every generation of slot 0 times out with its packet held, the slot's last one too, at a ``SENSE_TIMEOUT`` of 1,000. In 19 rounds a job waits in slot 0 while a job of slot 1 runs, and the late packet of one generation is released 0 to 126 cycles after the take in steps of 7, one or three generations ahead of the slot's stepping place, just behind it or 20 behind. The request must carry the freed generation, never the slot's last one, and be offered at most 130 cycles after the handshake of the late packet's first beat, the bound of the interface note, and some rounds must find it only on the next trip round the ring. The job of slot 1 must offer its request no more than 2 cycles later than with slot 0 reading, which the test measures first. Each waiting read times out with its packet held again, so every round starts with all 64 generations owed. ``TID_DROPS`` must count all 83 late packets, and once they have been sent the next request must carry the generation after the slot's last
    * - ``tid_expiry_first_beat``
      - at a ``SENSE_TIMEOUT`` of 1,500 the first beat of a hard read of slot 0 is taken from 6 cycles before the end of its timer to 3 after it, a round each (``SENSE_TIMEOUT`` - 6 to ``SENSE_TIMEOUT`` + 3 cycles after the request was taken). Then the first beat of a 2-bit read of slot 0 is offered from 4 cycles before the end to the end, right behind a truncated 2-bit read of slot 1 of 20 beats, which the receiver is still finishing when the beat arrives, and behind that read and a one-beat truncated 2-bit read of slot 2, which makes the receiver hold the first beat at the port, as it must in some round. A first beat taken more than 3 cycles before the end must continue the read, and one taken after the end must time it out with the late packet dropped and counted once in ``TID_DROPS``. Between the two either outcome may occur, ``TIMEOUT`` must count the read exactly when it timed out, and a timed-out read whose first beat was taken by the receiver's report may count its packet in ``TID_DROPS`` or not. Slot 0 then goes once round the ring, and every generation of the rounds must be issued again, so that none was left owed
    * - ``tid_stepping_other_slot``

@@ -1,6 +1,6 @@
 // SETTINGS
 localparam int unsigned OWED_TIMEOUT = 400;
-localparam int unsigned OWED_RING_BOUND = 2 * TID_GENERATIONS + 16;  // late packet to request
+localparam int unsigned OWED_RING_BOUND = 130;  // first beat of a late packet to the request
 localparam int unsigned OWED_RING_ROUNDS = 19;  // release offsets 0 to 126 in steps of 7
 localparam int unsigned OWED_RING_TIMEOUT = 1000;
 localparam int unsigned OWED_OTHER_GAP = 600;  // keeps slot 1's packet behind the late one
@@ -185,8 +185,8 @@ endtask
 // Every generation of slot 0 is owed, its last one too. A job waits in slot 0 while a job of
 // slot 1 runs, and the late packet of one generation is released 0 to 126 cycles after the take,
 // just behind the stepping slot, just ahead of it or 20 generations behind. The request must
-// carry that generation no later than one trip round the ring at two cycles a generation. Its
-// own read times out again, so every round starts with all generations owed.
+// carry that generation within 130 cycles of the late packet's first beat, the bound of the
+// interface note. Its own read times out again, so every round starts with all generations owed.
 task automatic test_tid_ring_after_all_owed();
   logic [29:0] key;
   bs_ref_job   waiting;
