@@ -170,7 +170,7 @@ Top-level tests
    * - ``tid_ring_after_all_owed``
      - every generation of slot 0 times out with its packet held, the slot's last one too, at a ``SENSE_TIMEOUT`` of 1,000. In 19 rounds a job waits in slot 0 while a job of slot 1 runs, and the late packet of one generation is released 0 to 126 cycles after the take in steps of 7, one or three generations ahead of the slot's stepping place, just behind it or 20 behind. The request must carry the freed generation, never the slot's last one, and be offered at most 130 cycles after the handshake of the late packet's first beat, the bound of the interface note, and some rounds must find it only on the next trip round the ring. The job of slot 1 must offer its request no more than 2 cycles later than with slot 0 reading, which the test measures first. Each waiting read times out with its packet held again, so every round starts with all 64 generations owed. ``TID_DROPS`` must count all 83 late packets, and once they have been sent the next request must carry the generation after the slot's last
    * - ``tid_expiry_first_beat``
-     - at a ``SENSE_TIMEOUT`` of 1,500 the first beat of a hard read of slot 0 is taken from 6 cycles before the end of its timer to 3 after it, a round each (``SENSE_TIMEOUT`` - 6 to ``SENSE_TIMEOUT`` + 3 cycles after the request was taken). Then the first beat of a 2-bit read of slot 0 is offered from 4 cycles before the end to the end, right behind a truncated 2-bit read of slot 1 of 20 beats, which the receiver is still finishing when the beat arrives, and behind that read and a one-beat truncated 2-bit read of slot 2, which makes the receiver hold the first beat at the port, as it must in some round. A first beat taken more than 3 cycles before the end must continue the read, and one taken after the end must time it out with the late packet dropped and counted once in ``TID_DROPS``. Between the two either outcome may occur, ``TIMEOUT`` must count the read exactly when it timed out, and a timed-out read whose first beat was taken by the receiver's report may count its packet in ``TID_DROPS`` or not. Slot 0 then goes once round the ring, and every generation of the rounds must be issued again, so that none was left owed
+     - at a ``SENSE_TIMEOUT`` of 1,500 the first beat of a hard read of slot 0 is taken from 6 cycles before its timeout cycle to 3 after it, a round each. Then the first beat of a 2-bit read of slot 0 is offered from 7 cycles before that cycle to 1 before, right behind a truncated 2-bit read of slot 1 of 20 beats, whose reads of old H and D the receiver is still retiring, so that it holds the beat back after its handshake, and behind that read and a one-beat truncated 2-bit read of slot 2, so that it also holds the beat at the port. Both kinds of hold must occur. The take of each first beat, the first cycle after its handshake with ``s_sense_tready`` high, is seen at the port. A read whose first beat is taken by its timeout cycle must go on, and any other must time out with its packet late, ``TIMEOUT`` and ``TID_DROPS`` each counting 1. Slot 0 then goes once round the ring, and every generation of the rounds must be issued again, so that none was left owed
    * - ``tid_stepping_other_slot``
      - with slot 0 waiting 300 cycles for its packet, jobs of slots 1 and 2 are submitted three times to measure the cycles from ``JOB_SUBMIT`` to their requests. Then 40 reads of slot 0 time out with their packets held and 24 are cut short, so that the next request of slot 0 steps past 40 owed generations, and later all 64 generations of slot 0 are owed. In both states a job is taken into slot 0 and jobs of slots 1 and 2 are submitted behind it. Their requests must come before slot 0's and no more than 2 cycles later than measured, and while slot 0 waits with all generations owed they must end OK and slot 0 must offer nothing until one late packet has been sent
    * - ``tid_two_timeouts``
@@ -330,7 +330,7 @@ Invariants checked in every top-level test: declared success implies the output 
 
 The block reference model also checks the generation of every sense request. A generation is owed from the timeout of a read whose packet had not started up to the cycle after the handshake of that packet's first beat. No request may carry a generation that was owed in any cycle it was offered, and a request steps its slot's generation by one, past owed generations only. A skipped generation must have been owed at some time since the slot's last request, because the block may choose the generation before it loads the request.
 
-Where a first beat comes so close to the end of its timer that either outcome is allowed, the flash model gives the read no planned outcome. A probe on the receiver's report to the scheduler settles it: a timeout report ends the read as timed out in the model, and a read that is not reported timed out is delivered when its packet ends. The test then judges the outcome against the rule and gives the model the block's ``TID_DROPS`` count where the rule leaves it free.
+The flash model plans the outcome of a read at its request. For a read whose first beat comes near its timeout or may be held back by the block, it decides in the read's timeout cycle instead, ``SENSE_TIMEOUT`` cycles after the cycle that follows the request. The read goes on when its first beat has been taken by then, in the first cycle after the beat's handshake with ``s_sense_tready`` high. Otherwise it times out, and its packet is dropped as a late packet and counted once in ``TID_DROPS``.
 
 Two more checks run in every top-level test.
 

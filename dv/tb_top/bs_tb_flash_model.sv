@@ -111,9 +111,11 @@ module bs_tb_flash_model
   longint           offer_cycle = 0;  // cycle whose handshake the current beat could first make
 
   // OPEN OUTCOMES
-  // A read of a key set here has no planned outcome. Its first beat may come so close to the
-  // timeout that the block may either take the packet or time the read out, and the test settles
-  // the record from the block's report with settle_timeout().
+  // A read of a key set here gets no outcome at its request, because its first beat may come near
+  // the timeout or be held back by the block. It is decided in the cycle the read would time out,
+  // SENSE_TIMEOUT cycles after the one that follows the request: the read goes on if its first
+  // beat has been taken by then, in the first cycle after the beat's handshake with
+  // s_sense_tready high, and times out with a late packet otherwise.
   bit               open_outcome[logic [KEY_W-1:0]];
 
   // PLACED TRAFFIC
@@ -585,23 +587,21 @@ module bs_tb_flash_model
     if (model != null) model.observe_read_end(rec);
   endfunction
 
-  // The block timed out an open read. A packet that had not started is owed and dropped whole,
-  // counted once. Whether a packet already started is counted is left to the test.
-  function automatic void settle_timeout(bs_sense_record rec);
+  // Runs before the handshakes of the cycle. A first beat still held back in the timeout cycle
+  // makes its whole packet late, to be dropped and counted once, and the beats from the next
+  // cycle on are taken without stall.
+  function automatic void decide_open(bs_sense_record rec);
+    if (rec == null || !rec.outcome_open) return;
+    if (rec.beats_sent > 0 && rec.last_activity < cycle && s_sense_tready === 1'b1) begin
+      rec.outcome_open = 1'b0;
+      return;
+    end
+    if (cycle < rec.accept_cycle + 1 + timeout_cycles) return;
     rec.outcome_open = 1'b0;
     rec.result = READ_TIMED_OUT;
-    rec.counted_drop = rec.beats_sent == 0;
-    rec.timed_out_inside = rec.beats_sent != 0;
+    rec.counted_drop = 1'b1;
     late_reads++;
     if (model != null) model.observe_read_end(rec);
-  endfunction
-
-  function automatic bs_sense_record open_read(int unsigned slot);
-    if (active != null && active.outcome_open && active.tid.slot == slot) return active;
-    foreach (pending[i]) begin
-      if (pending[i].outcome_open && pending[i].tid.slot == slot) return pending[i];
-    end
-    return null;
   endfunction
 
   function automatic bit eligible(bs_sense_record rec);
@@ -844,6 +844,10 @@ module bs_tb_flash_model
           ) && !stalled_drop) begin
         stalled_drop = 1'b1;
         fail($sformatf("a beat of dropped packet tid 0x%02h was stalled", active.send_tid));
+      end
+      if (rst_n === 1'b1) begin
+        decide_open(active);
+        foreach (pending[i]) decide_open(pending[i]);
       end
       if (accepted) begin
         if (exact(active)) check_exact_gap(active.beats_sent);

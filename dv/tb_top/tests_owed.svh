@@ -7,58 +7,46 @@ localparam int unsigned OWED_OTHER_GAP = 600;  // keeps slot 1's packet behind t
 localparam int unsigned OWED_OFFER_SLACK = 2;  // cycles over the idle offer latency
 localparam int unsigned OWED_STEPPED = 40;  // owed generations the stepping slot passes
 localparam int unsigned OWED_EXPIRY_TIMEOUT = 1500;
-localparam int unsigned OWED_EXPIRY_FREE = 4;  // cycles before the timer's end with a free outcome
-localparam int unsigned OWED_HELD_ROUNDS = 5;
+localparam int unsigned OWED_HELD_ROUNDS = 7;
 localparam int unsigned OWED_TRUNCATED_BEATS = 20;  // the later read ahead of the held beat
 localparam int unsigned OWED_STALL_BEAT = 100;  // beats before the packet of slot 0 stalls
 
 // PROBES
-// Read ends reported to the scheduler, which settle the open reads of the expiry test, and the
-// first beats the block takes, in the count of the flash model.
-longint      owed_report_cycle[NUM_SLOTS];
-longint      owed_first_beat[logic [TID_W-1:0]];
-longint      owed_first_offer[logic [TID_W-1:0]];
-bit          owed_in_packet = 1'b0;
-bit          owed_offering = 1'b0;
-int unsigned owed_settled = 0;
+// The first beat of every sense packet in the count of the flash model: the cycle it is first
+// offered, the cycle of its handshake and the cycle it is taken, which is the first one after the
+// handshake with s_sense_tready high.
+longint           owed_first_offer[logic [TID_W-1:0]];
+longint           owed_first_handshake[logic [TID_W-1:0]];
+longint           owed_first_taken[logic [TID_W-1:0]];
+logic [TID_W-1:0] owed_holding_tid;
+bit               owed_holding = 1'b0;
+bit               owed_in_packet = 1'b0;
+bit               owed_offering = 1'b0;
 
 always @(posedge clk) begin
-  bs_sense_record read;
-  int unsigned    slot;
-  longint         now;
+  longint now;
   now = cycle + 1;
-  if (rst_n !== 1'b1 || model == null) begin
+  if (rst_n !== 1'b1) begin
+    owed_holding   = 1'b0;
     owed_in_packet = 1'b0;
     owed_offering  = 1'b0;
   end else begin
+    if (owed_holding && s_sense_tready === 1'b1) begin
+      owed_first_taken[owed_holding_tid] = now;
+      owed_holding = 1'b0;
+    end
     if (s_sense_tvalid === 1'b1 && !owed_in_packet && !owed_offering) begin
       owed_first_offer[s_sense_tid] = now;
       owed_offering = 1'b1;
     end
     if (s_sense_tvalid === 1'b1 && s_sense_tready === 1'b1) begin
-      if (!owed_in_packet) owed_first_beat[s_sense_tid] = now;
+      if (!owed_in_packet) begin
+        owed_first_handshake[s_sense_tid] = now;
+        owed_holding_tid = s_sense_tid;
+        owed_holding = 1'b1;
+      end
       owed_in_packet = s_sense_tlast !== 1'b1;
       owed_offering  = 1'b0;
-    end
-    if (dut.rx_link.done_valid === 1'b1) begin
-      slot = dut.rx_link.done_slot;
-      if (slot < NUM_SLOTS) begin
-        owed_report_cycle[slot] = now;
-        read = flash.open_read(slot);
-        if (read != null && read.result == READ_PENDING) begin
-          if (dut.rx_link.done_status == STATUS_TIMEOUT) begin
-            flash.settle_timeout(read);
-            owed_settled++;
-          end else begin
-            tb_error($sformatf(
-                     "slot %0d reports status %0d while its packet tid 0x%02h is still sent",
-                     slot,
-                     dut.rx_link.done_status,
-                     read.send_tid
-                     ));
-          end
-        end
-      end
     end
   end
 end
@@ -67,8 +55,9 @@ end
 task automatic owed_setup(input int unsigned timeout);
   tid_setup();
   meet_clear_probes();
-  owed_first_beat.delete();
   owed_first_offer.delete();
+  owed_first_handshake.delete();
+  owed_first_taken.delete();
   reg_write_ok(ADDR_SENSE_TIMEOUT, timeout);
   tid_quiet_channel();
 endtask
@@ -292,93 +281,68 @@ task automatic test_tid_ring_after_all_owed();
   tid_expect_drops(TID_GENERATIONS + OWED_RING_ROUNDS);
 endtask
 
-// Outcome of one read whose first beat came near the end of its timer.
+// Outcome of one read whose first beat came near its timeout cycle, with cycles counted from
+// the cycle in which the read times out unless its first beat has been taken.
 typedef struct {
-  tid_t             tid;
-  longint           armed;
-  longint           offered;
-  longint           taken;
-  status_e          status;
-  longint           drops;
-  bit               free;
+  tid_t    tid;
+  longint  offered;
+  longint  handshake;
+  longint  taken;
+  status_e status;
 } owed_expiry_t;
 
-// Judges a read whose job has ended. A first beat taken by the end of the timer continues the
-// read, and one taken later leaves the packet owed until that beat, which is dropped and counted.
-// A beat taken up to OWED_EXPIRY_FREE cycles before the end may meet either outcome, and a timed
-// out read whose beat was taken by the report may count its packet as dropped or not.
+// Judges a read whose job has ended. It goes on when its first beat is taken by its timeout
+// cycle, SENSE_TIMEOUT cycles after the one that follows the request. Otherwise it times out and
+// the packet is late, dropped and counted once.
 task automatic owed_judge_expiry(input bs_ref_job job, input bs_sense_record read,
                                  input longint drops_before, input longint timeouts_before,
-                                 inout owed_expiry_t outcome);
+                                 output owed_expiry_t outcome);
   logic [31:0] drops;
   logic [31:0] timeouts;
-  longint      waited;
+  longint      expiry;
+  bit          late;
   bit          timed_out;
   reg_read_ok(stat_register(STAT_TID_DROPS), drops);
   reg_read_ok(stat_register(STAT_TIMEOUT), timeouts);
-  outcome.tid     = read.tid;
-  outcome.armed   = read.accept_cycle;
-  outcome.offered = owed_first_offer.exists(read.tid) ? owed_first_offer[read.tid] : -1;
-  outcome.taken   = owed_first_beat.exists(read.tid) ? owed_first_beat[read.tid] : -1;
-  outcome.status  = job.status;
-  outcome.drops   = drops - drops_before;
-  waited          = outcome.taken - outcome.armed;
-  timed_out       = job.status == STATUS_TIMEOUT;
-  outcome.free    = waited + OWED_EXPIRY_FREE > OWED_EXPIRY_TIMEOUT &&
-      waited <= OWED_EXPIRY_TIMEOUT;
+  expiry = read.accept_cycle + 1 + OWED_EXPIRY_TIMEOUT;
+  outcome.tid = read.tid;
+  outcome.status = job.status;
+  outcome.offered = owed_first_offer.exists(read.tid) ? owed_first_offer[read.tid] - expiry : 0;
+  outcome.handshake = owed_first_handshake.exists(read.tid) ?
+      owed_first_handshake[read.tid] - expiry : 0;
+  outcome.taken = owed_first_taken.exists(read.tid) ? owed_first_taken[read.tid] - expiry : 0;
+  late = outcome.taken > 0;
+  timed_out = job.status == STATUS_TIMEOUT;
   $display(
-      "expiry: tid 0x%02h, first beat offered %0d and taken %0d cycles after the arm, %s, TID_DROPS %0d",
-      read.tid, outcome.offered - outcome.armed, waited, job.status.name(), outcome.drops);
+      "expiry: tid 0x%02h, first beat offered %0d, handshake %0d, taken %0d cycles from the timeout cycle, %s, TIMEOUT %0d, TID_DROPS %0d",
+      read.tid, outcome.offered, outcome.handshake, outcome.taken, job.status.name(),
+      timeouts - timeouts_before, drops - drops_before);
 
-  if (outcome.taken < 0 || job.state != JOB_DONE) begin
+  if (!owed_first_taken.exists(read.tid) || job.state != JOB_DONE) begin
     tb_error($sformatf("tid 0x%02h: no first beat taken or %s not done", read.tid, job.describe()));
     return;
   end
-  if (!outcome.free && timed_out != (waited > OWED_EXPIRY_TIMEOUT))
+  if (timed_out != late)
     tb_error($sformatf(
-             "tid 0x%02h: first beat taken %0d cycles after the arm with SENSE_TIMEOUT %0d, the read ended %s",
+             "tid 0x%02h: first beat taken %0d cycles from the timeout cycle, the read ended %s",
              read.tid,
-             waited,
-             OWED_EXPIRY_TIMEOUT,
+             outcome.taken,
              job.status.name()
              ));
-  if (timeouts - timeouts_before != 32'(timed_out))
+  if (timeouts - timeouts_before != 32'(late) || drops - drops_before != 32'(late))
     tb_error($sformatf(
-             "tid 0x%02h: TIMEOUT counted %0d for a read that ended %s",
+             "tid 0x%02h: TIMEOUT counted %0d and TID_DROPS %0d, expected %0d each",
              read.tid,
              timeouts - timeouts_before,
-             job.status.name()
+             drops - drops_before,
+             late
              ));
-  if (!timed_out && outcome.drops != 0)
-    tb_error($sformatf(
-             "tid 0x%02h: TID_DROPS counted %0d for a read taken whole", read.tid, outcome.drops));
-  if (timed_out && outcome.taken > owed_report_cycle[read.tid.slot] && outcome.drops != 1)
-    tb_error($sformatf(
-             "tid 0x%02h: TID_DROPS counted %0d for a late packet that began after the timeout",
-             read.tid,
-             outcome.drops
-             ));
-  if (timed_out && outcome.drops > 1)
-    tb_error($sformatf("tid 0x%02h: TID_DROPS counted %0d for one packet", read.tid, outcome.drops
-             ));
-
-  // the model takes the block's count where the rule leaves it free
-  if (timed_out && outcome.drops <= 1 && longint'(model.stat[STAT_TID_DROPS]) != drops) begin
-    if (outcome.drops == 1) begin
-      model.observe_drop();
-      flash.drops_sent++;
-    end else begin
-      model.stat[STAT_TID_DROPS]--;
-      model.tid_drops_total--;
-      flash.drops_sent--;
-    end
-  end
 endtask
 
-// A later read of slot 0 whose first beat is offered delta cycles from the end of its timer,
-// right behind the truncated later reads of the next slots: 20 beats of slot 1, then one beat of
-// slot 2 when there are two. The receiver is still finishing them when the beat arrives.
-task automatic owed_expiry_behind(input int delta, input int unsigned count,
+// A later read of slot 0 whose first beat is offered in the cycle before the given one, counted
+// from the timeout cycle, right behind the truncated later reads of the next slots: 20 beats of
+// slot 1, then one beat of slot 2 when there are two. The receiver is still retiring them then.
+task automatic owed_expiry_behind(input int delta, input int unsigned count, output bit judged,
                                   output owed_expiry_t outcome);
   logic [29:0] key;
   logic [29:0] keys[$];
@@ -389,7 +353,7 @@ task automatic owed_expiry_behind(input int delta, input int unsigned count,
   longint      timeouts_before;
   longint      ready_at;
   int unsigned beats;
-  outcome.taken = -1;
+  judged = 1'b0;
   reg_read_ok(stat_register(STAT_TID_DROPS), value);
   drops_before = value;
   reg_read_ok(stat_register(STAT_TIMEOUT), value);
@@ -438,34 +402,37 @@ task automatic owed_expiry_behind(input int delta, input int unsigned count,
                ));
   end
   owed_judge_expiry(job, job.records[1], drops_before, timeouts_before, outcome);
+  judged = 1'b1;
 endtask
 
-// The first beat of a read of slot 0 is taken from 6 cycles before the end of its timer to 3
-// after it, a round each. Then it is offered from 4 cycles before the end to the end right behind
-// truncated later reads of other slots, which the receiver is still finishing, so that it holds
-// the beat inside or at the port. Each outcome must follow the rule, and slot 0 then goes once
-// round the ring, where every generation of the rounds must be issued again.
+// The first beat of a read of slot 0 is taken from 6 cycles before its timeout cycle to 3 after
+// it, a round each. Then it is offered from 7 cycles before that cycle to 1 before, right behind
+// truncated later reads of other slots, which the receiver holds it back for, inside or at the
+// port. Each outcome must follow the rule, and slot 0 then goes once round the ring, where every
+// generation of the rounds must be issued again.
 task automatic test_tid_expiry_first_beat();
-  logic [29:0]    key;
-  bs_ref_job      job;
-  owed_expiry_t   outcomes[$];
-  owed_expiry_t   outcome;
-  logic [31:0]    value;
-  longint         drops_before;
-  longint         timeouts_before;
-  int unsigned    held_over = 0;
-  int unsigned    timed_out = 0;
-  int unsigned    gens[$];
-  bit             issued[TID_GENERATIONS];
+  logic [29:0]  key;
+  bs_ref_job    job;
+  owed_expiry_t outcomes[$];
+  owed_expiry_t outcome;
+  logic [31:0]  value;
+  longint       drops_before;
+  longint       timeouts_before;
+  bit           judged;
+  int unsigned  held_inside = 0;
+  int unsigned  held_at_port = 0;
+  int unsigned  timed_out = 0;
+  int unsigned  gens[$];
+  bit           issued[TID_GENERATIONS];
   owed_setup(OWED_EXPIRY_TIMEOUT);
   flash.gap_to_offer = 1'b1;
 
-  // first beat at the port, nothing ahead of it
+  // nothing ahead of the first beat
   for (int delta = -6; delta <= 3; delta++) begin
     key = flow_new_key();
     flash.set_page(key, owed_ring(delta), RBER_HARD);
     flash.exact_gaps[key] = '{gap: OWED_EXPIRY_TIMEOUT + delta - 1, after_beat: 0};
-    if (delta <= 0 && delta + int'(OWED_EXPIRY_FREE) > 0) flash.open_outcome[key] = 1'b1;
+    flash.open_outcome[key] = 1'b1;
     reg_read_ok(stat_register(STAT_TID_DROPS), value);
     drops_before = value;
     reg_read_ok(stat_register(STAT_TIMEOUT), value);
@@ -477,20 +444,22 @@ task automatic test_tid_expiry_first_beat();
     outcomes.push_back(outcome);
   end
 
-  // first beat right behind truncated later reads of slot 1, or of slots 1 and 2
+  // right behind truncated later reads of slot 1, or of slots 1 and 2
   flow_set_iter_limits(1, 20, 20, 20);
   for (int round = 0; round < 2 * int'(OWED_HELD_ROUNDS); round++) begin
-    owed_expiry_behind(round % OWED_HELD_ROUNDS - 4, 1 + round / OWED_HELD_ROUNDS, outcome);
-    if (outcome.taken < 0) continue;
+    owed_expiry_behind(round % OWED_HELD_ROUNDS - 6, 1 + round / OWED_HELD_ROUNDS, judged, outcome);
+    if (!judged) continue;
     outcomes.push_back(outcome);
-    if (outcome.taken > outcome.offered) held_over++;
+    if (outcome.handshake > outcome.offered) held_at_port++;
+    if (outcome.taken > outcome.handshake + 1) held_inside++;
   end
   flow_set_iter_limits(20, 20, 20, 20);
   foreach (outcomes[i]) timed_out += outcomes[i].status == STATUS_TIMEOUT;
   $display(
-      "expiry: %0d rounds, %0d timed out (%0d settled on the block's report), %0d first beats held back by the receiver",
-      outcomes.size(), timed_out, owed_settled, held_over);
-  if (held_over == 0) tb_error("the receiver held back no first beat");
+      "expiry: %0d rounds, %0d timed out, first beat held back after its handshake in %0d and at the port in %0d",
+      outcomes.size(), timed_out, held_inside, held_at_port);
+  if (held_inside == 0 || held_at_port == 0)
+    tb_error("the receiver did not hold back a first beat both inside and at the port");
 
   // once round the ring of slot 0
   foreach (outcomes[i]) if (outcomes[i].tid.slot == 0) gens.push_back(outcomes[i].tid.gen);
@@ -635,9 +604,8 @@ task automatic test_tid_two_timeouts();
   if (stalled.record == null || held.record == null) return;
   gen_stalled = stalled.record.tid.gen;
   gen_held = held.record.tid.gen;
-  $display(
-      "two timeouts: slot 0 beat %0d taken in %0d, slot 1 armed in %0d, reports in %0d and %0d",
-      beats, beat_cycle, held.record.accept_cycle, owed_report_cycle[0], owed_report_cycle[1]);
+  $display("two timeouts: slot 0 beat %0d taken in %0d, slot 1 armed in %0d", beats, beat_cycle,
+           held.record.accept_cycle);
   if (held.record.accept_cycle != beat_cycle || beats != OWED_STALL_BEAT)
     tb_error("slot 1's request was not taken in the cycle of slot 0's last beat before the stall");
   reg_read_ok(stat_register(STAT_TIMEOUT), value);
