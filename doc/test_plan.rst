@@ -167,6 +167,14 @@ Top-level tests
      - 600 hard, 2-bit and 3-bit jobs at a ``SENSE_TIMEOUT`` of 2,000. About one first read in six times out with its packet held until 0 to 200 later requests of its slot have been taken, a quarter of them exactly 64 so that the packet is ready when the generation comes round, and some later reads do the same. The other reads are cut short after 1 to 4 beats, stall under the timeout, come after a stray packet, come late at once or arrive whole, with the latency, gaps and backpressure changed every 40 jobs. Held packets still waiting when the jobs have ended are sent then. ``TID_DROPS`` must equal the packets the flash model sent to be dropped, every scheduler lookup must carry the identifier of its 3-bit request, and in every slot some held packet must outlive 64 later requests of that slot
    * - ``tid_all_owed``
      - 63 reads of slot 0 time out with their packets held, and the slot's next read (generation 0) is cut short. The request of the next job in slot 0 must then wait while six jobs end OK in slots 1 and 2 and four timeouts pass. After one held packet has been sent, the request must carry that packet's generation. Once the other 62 have been sent, the next request of slot 0 must carry the generation after it, and ``TID_DROPS`` must count 63
+   * - ``tid_ring_after_all_owed``
+     - every generation of slot 0 times out with its packet held, the slot's last one too, at a ``SENSE_TIMEOUT`` of 1,000. In 19 rounds a job waits in slot 0 while a job of slot 1 runs, and the late packet of one generation is released 0 to 126 cycles after the take in steps of 7, one or three generations ahead of the slot's stepping place, just behind it or 20 behind. The request must carry the freed generation, never the slot's last one, and be offered at most 130 cycles after the handshake of the late packet's first beat, the bound of the interface note, and some rounds must find it only on the next trip round the ring. The job of slot 1 must offer its request no more than 2 cycles later than with slot 0 reading, which the test measures first. Each waiting read times out with its packet held again, so every round starts with all 64 generations owed. ``TID_DROPS`` must count all 83 late packets, and once they have been sent the next request must carry the generation after the slot's last
+   * - ``tid_expiry_first_beat``
+     - at a ``SENSE_TIMEOUT`` of 1,500 the first beat of a hard read of slot 0 is taken from 6 cycles before its timeout cycle to 3 after it, a round each. Then the first beat of a 2-bit read of slot 0 is offered from 7 cycles before that cycle to 1 before, right behind a truncated 2-bit read of slot 1 of 20 beats, whose reads of old H and D the receiver is still retiring, so that it holds the beat back after its handshake, and behind that read and a one-beat truncated 2-bit read of slot 2, so that it also holds the beat at the port. Both kinds of hold must occur. The take of each first beat, the first cycle after its handshake with ``s_sense_tready`` high, is seen at the port. A read whose first beat is taken by its timeout cycle must go on, and any other must time out with its packet late, ``TIMEOUT`` and ``TID_DROPS`` each counting 1. Slot 0 then goes once round the ring, and every generation of the rounds must be issued again, so that none was left owed
+   * - ``tid_stepping_other_slot``
+     - with slot 0 waiting 300 cycles for its packet, jobs of slots 1 and 2 are submitted three times to measure the cycles from ``JOB_SUBMIT`` to their requests. Then 40 reads of slot 0 time out with their packets held and 24 are cut short, so that the next request of slot 0 steps past 40 owed generations, and later all 64 generations of slot 0 are owed. In both states a job is taken into slot 0 and jobs of slots 1 and 2 are submitted behind it. Their requests must come before slot 0's and no more than 2 cycles later than measured, and while slot 0 waits with all generations owed they must end OK and slot 0 must offer nothing until one late packet has been sent
+   * - ``tid_two_timeouts``
+     - at a ``SENSE_TIMEOUT`` of 400 the hard packet of slot 0 stops for 800 cycles after its 100th beat, and the flash model takes the request of slot 1 only in the cycle of that beat, so both timers end in one cycle. The packet of slot 1 is held. Both jobs must end TIMEOUT, ``TIMEOUT`` must count 2 and ``TID_DROPS`` 0. Then 64 pairs of jobs take slots 0 and 1 once round the ring, the first of each pair waiting 150 cycles for its one-beat packet so that the second takes slot 1. Slot 0's timed-out generation must be issued again and slot 1's must be skipped, the only skip. Once the held packet has been sent, ``TID_DROPS`` must count 1
    * - ``flow_hazard_top``
      - the reordered schedules of ``dec_hazard`` and ``dec_shapes`` at the top level, ``STALL_CYCLES`` exact for frames that run alone and bounded below back to back
    * - ``flow_stats_saturate``
@@ -320,7 +328,9 @@ Every entry the block writes to DRAM is compared field by field, CRC-16 included
 
 Invariants checked in every top-level test: declared success implies the output equals the transmitted information block and the model's X has zero syndrome, no job is lost or completed twice, every packet has the right length, identifier and status beat, and the completion entry equals the status beat but for the learned flag, which is known only after the learner has run. The DRAM slave checks the master's side of the AXI4 protocol on every cycle (burst shape, strobes, IDs, one write at a time, stable payloads), and every read address must be the entry address of a job submitted since the table settings last changed. ``DEFECT_MISSES`` must equal the reads seen, ``DEFECT_BAD`` the fills that were dropped, and ``DEFECT_HITS`` plus ``DEFECT_MISSES`` must lie between the lookups whose job waited for the result and all lookups with every prefetch and one more read for every failed write-back, the learner's second lookups of a corrupt entry counted with the lookups, because hits depend on cache timing, the cache drops the lookups of jobs that have left their slot, and a failed write-back with joined owners reads its entry again.
 
-The block reference model also checks the generation of every sense request. A generation is owed from the timeout of a read that saw no beat of its packet until the first beat of that packet arrives. No request may carry a generation that was owed in any cycle it was offered, and a request steps its slot's generation by one, past owed generations only. A skipped generation must have been owed at some time since the slot's last request, because the block may choose the generation before it loads the request.
+The block reference model also checks the generation of every sense request. A generation is owed from the timeout of a read whose packet had not started up to the cycle after the handshake of that packet's first beat. No request may carry a generation that was owed in any cycle it was offered, and a request steps its slot's generation by one, past owed generations only. A skipped generation must have been owed at some time since the slot's last request, because the block may choose the generation before it loads the request.
+
+The flash model plans the outcome of a read at its request. For a read whose first beat comes near its timeout or may be held back by the block, it decides in the read's timeout cycle instead, ``SENSE_TIMEOUT`` cycles after the cycle that follows the request. The read goes on when its first beat has been taken by then, in the first cycle after the beat's handshake with ``s_sense_tready`` high. Otherwise it times out, and its packet is dropped as a late packet and counted once in ``TID_DROPS``.
 
 Two more checks run in every top-level test.
 

@@ -157,6 +157,7 @@ package bs_ref_model_pkg;
     longint       start_cycle;  // first beat driven
     bit           counted_drop;  // the block counts this packet in TID_DROPS
     bit           timed_out_inside;  // the timeout fell inside the packet
+    bit           outcome_open;  // delivery or timeout, as the block decides
     int unsigned  beats_after_reset;
 
     function new();
@@ -169,6 +170,7 @@ package bs_ref_model_pkg;
       planes_made = 1'b0;
       counted_drop = 1'b0;
       timed_out_inside = 1'b0;
+      outcome_open = 1'b0;
       beats_after_reset = 0;
       fault.kind = FAULT_NONE;
       fault.param = 0;
@@ -668,13 +670,14 @@ package bs_ref_model_pkg;
     endfunction
 
     // A request steps its slot's generation by one, past owed generations only. It must not carry
-    // a generation owed in any cycle it was offered. A skipped generation must have been owed at
-    // some time since the slot's last request, because the block may choose ahead of the load.
+    // a generation owed in any cycle it was offered, and an identifier stays owed in the cycle
+    // after its late packet's first beat. A skipped generation must have been owed at some time
+    // since the slot's last request, because the block may choose ahead of the load.
     function void check_generation(bs_sense_record rec);
       int unsigned slot = rec.tid.slot;
       int unsigned step;
       logic [GEN_W-1:0] gen;
-      if (owed_since(slot, rec.tid.gen, rec.valid_cycle)) begin
+      if (owed_since(slot, rec.tid.gen, rec.valid_cycle - 1)) begin
         error($sformatf(
               "sense request tid 0x%02h offered from cycle %0d while its late packet is owed",
               rec.tid,
