@@ -14,6 +14,7 @@ Verification weaknesses
 -----------------------
 
 - The bound on the scheduler's mask result (specification, section Cache) is proved from the fill's end, in the expander's part (``mask_expander``) and the tag stage's part (``defect_serve-bound``, with the expander replaced by its proved contract). The 4 cycles from the last beat to the fill's end are not part of these proofs. The tag stage's proof assumes that no scheduler lookup enters the stage with a tid already in the cache, which rests on ``job_scheduler-lookup`` and on the cache dropping every lookup of a slot whose live bit is low (specification, section Mask step), not on a count of requests, since a slot that skips owed generations can issue one identifier again sooner than 64 requests later.
+- ``job_scheduler-lookup`` lets the flush acknowledge be high only while the request is high, one cycle less than the interface note allows the controller (section Reset). With that cycle pdr took 644 s on the proof alone (``make formal``, that proof's result target run alone) and had not decided it after 50 minutes of a CI run beside the other proofs, against about 90 s without it. ``job_scheduler-ownership`` and ``job_scheduler-order`` take the note's rule.
 - ``dec_flip`` reaches a flip in the pass after the ending pass (DR2) only on the team's base matrix with every shift zero, where each lane decodes on its own on a graph with 4-cycles. On the team's own matrix no such frame is known: the test's earlier search and offline searches of about 12,700 frames with weak, wrong and erased bits found none. In every early-ended frame the slot model still flags any X write of a later pass.
 - ``defect_fill_end_lookup``, ``defect_commit_waits_owner`` and ``defect_lookup_held_line`` place the last R beat or the lookup by a sweep of release times or delays, not at a cycle seen inside the cache. The cache timing cases are forced at the cycle only in the cache testbench (``cache_meet_*``). At the top level (``learn_set_race``, ``defect_fill_vs_hits``, ``defect_result_at_end``, ``defect_eight_reads``) they are still reached by choice of latencies.
 - In ``learn_two_jobs`` only the rounds with a held fill change the promoted set. In its random rounds the entry a lookup gets depends on when the commit starts, which the ports do not show.

@@ -96,7 +96,7 @@ Each figure names the make target that measured it. The targets are the customer
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, transition and capacitance limits, equivalence | at least 0 ps, clean, proved | WC +896.2 / +44.9 ps, BC +1,216.4 / +9.2 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, 52,068 cells (4,980 hold buffers) and 18 macros, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
 | whole block at Z = 16 after layout, same checks | at least 0 ps, clean, proved | WC +379.2 / +45.4 ps, BC +561.9 / +9.5 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, 272,376 cells (2,925 hold buffers) and 33 macros in 49,057 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
 | one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout, same checks | at least 0 ps, clean, proved | WC +1,147.1 / +27.6 ps, BC +1,275.4 / +6.3 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
-| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.7%, 70 of 70 cover points, on the commit before the defect cache's oldest-first service of waiting lookups | `make test` then `make coverage` |
+| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.8%, 72 of 72 cover points, on the commit before the four directed tests of owed sense identifiers around the timer, the ring and other slots | `make test` then `make coverage` |
 | synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out, and on its routed netlist | `make gate-sim` |
 | formal proofs at small sizes | every listed proof passes | 20 of 20 pass, 15 full proofs, 4 bounded and 1 cover run (see the test plan); the learner's list proofs decide at 4 slots only (missed, see the known issues) | `make formal` |
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
