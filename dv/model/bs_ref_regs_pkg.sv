@@ -125,6 +125,8 @@ package bs_ref_regs_pkg;
     // INTERRUPTS
     logic [3:0] irq_sticky;  // bits 1 to 3 of IRQ_STATUS
     bit sense_error_known;
+    bit matrix_error_known;
+    bit matrix_error_cleared;  // bit 1 cleared while the check may already have ended
 
     // MATRIX
     logic [16:0] matrix[MAX_EDGES];
@@ -197,6 +199,8 @@ package bs_ref_regs_pkg;
       foreach (fields[addr]) value[addr] = reset_value[addr];
       irq_sticky = '0;
       sense_error_known = 1'b1;
+      matrix_error_known = 1'b1;
+      matrix_error_cleared = 1'b0;
       foreach (matrix_written[entry]) begin
         matrix_written[entry] = 1'b0;
         matrix[entry] = 'x;
@@ -361,7 +365,11 @@ package bs_ref_regs_pkg;
       matrix_edges = check_edges;
       matrix_codes = check_codes;
       matrix_valid = (check_error == CHECK_NONE);
-      if (check_error != CHECK_NONE) irq_sticky[IRQ_MATRIX_ERROR] = 1'b1;
+      // A clear while the check may already have ended leaves the bit open until it is read.
+      if (check_error != CHECK_NONE) begin
+        irq_sticky[IRQ_MATRIX_ERROR] = 1'b1;
+        matrix_error_known = !matrix_error_cleared;
+      end
     endfunction
 
     // JOB BOOKKEEPING
@@ -442,7 +450,7 @@ package bs_ref_regs_pkg;
           word.value[3:0] = irq_sticky;
           word.value[IRQ_CPL_PENDING] = (cpl_min != 0) || (!moving && cpl_level() != 0);
           if (moving && cpl_min == 0) word.mask[IRQ_CPL_PENDING] = 1'b0;
-          if (checking && !certain && !irq_sticky[IRQ_MATRIX_ERROR]) begin
+          if ((checking && !certain && !irq_sticky[IRQ_MATRIX_ERROR]) || !matrix_error_known) begin
             word.mask[IRQ_MATRIX_ERROR] = 1'b0;
           end
           if (!sense_error_known && !irq_sticky[IRQ_SENSE_ERROR]) begin
@@ -574,6 +582,12 @@ package bs_ref_regs_pkg;
         end
         matrix_error = data[7:4];
         matrix_codes = 8'b1 << data[7:4];
+      end
+
+      // matrix error left open by a clear during its check, now ended
+      if (addr == REG_IRQ_STATUS && !matrix_error_known && !checking) begin
+        irq_sticky[IRQ_MATRIX_ERROR] = data[IRQ_MATRIX_ERROR];
+        matrix_error_known = 1'b1;
       end
 
       // sense error seen while traffic runs
@@ -728,6 +742,10 @@ package bs_ref_regs_pkg;
         KIND_RW: value[addr] = merged;
         KIND_W1C: begin
           irq_sticky[3:1] = irq_sticky[3:1] & ~(data[3:1] & bytes[3:1]);
+          if (data[IRQ_MATRIX_ERROR] && strb[0]) begin
+            if (checking && !check_certain()) matrix_error_cleared = 1'b1;
+            else if (!checking) matrix_error_known = 1'b1;
+          end
           if (moving && data[IRQ_SENSE_ERROR] && strb[0]) sense_error_known = 1'b0;
         end
         KIND_MATRIX: begin
@@ -765,6 +783,7 @@ package bs_ref_regs_pkg;
               checking = 1'b1;
               matrix_valid = 1'b0;
               check_start = now;
+              matrix_error_cleared = 1'b0;
             end
             REG_STAT_CLEAR: begin
               foreach (stat[index]) stat[index] = '0;
@@ -784,6 +803,7 @@ package bs_ref_regs_pkg;
       logic [3:0] enable;
       advance_check();
       pending = irq_sticky;
+      if (!matrix_error_known) pending[IRQ_MATRIX_ERROR] = 1'b0;
       pending[IRQ_CPL_PENDING] = (cpl_min != 0) || (!moving && cpl_level() != 0);
       enable = value[REG_IRQ_ENABLE][3:0];
       level = |(pending & enable);
@@ -792,6 +812,7 @@ package bs_ref_regs_pkg;
         if (moving && enable[IRQ_CPL_PENDING]) known = 1'b0;
         if (checking && !check_certain() && enable[IRQ_MATRIX_ERROR]) known = 1'b0;
         if (!sense_error_known && enable[IRQ_SENSE_ERROR]) known = 1'b0;
+        if (!matrix_error_known && enable[IRQ_MATRIX_ERROR]) known = 1'b0;
       end
     endfunction
 
