@@ -58,7 +58,7 @@ The test command is `make lint elab test coverage formal mutants mutants-equiv`.
 
 The Verilator half of `make test` builds each testbench once, with coverage points in the RTL and the cover modules only ([dv/coverage_scope.vlt](dv/coverage_scope.vlt)), because `make coverage` counts nothing else. The builds skip Verilator's lifetime passes. Their C++ is compiled at `-O1` (`VERILATOR_MAKE_OPTIONS`), except the units that hold only test bodies, which run once a test and are compiled at `-O0` (`VERILATOR_BODY_MAKE_OPTIONS`). This includes a file of test bodies that Verilator compiles as a unit of its own because it is too large for a group, and the units of a testbench class named `tests` or with a name ending in `_tests`, whose static tasks hold test bodies. The decoder testbench keeps its tests and their helpers in such classes, so that they are compiled once and apart from the top's evaluation. A unit holding an initial block that loops forever, such as a BFM or a monitor, runs every cycle and keeps `-O1`. The test runner builds them one at a time, the largest first, holds back the runs while a build compiles so that the compile has every job, and prints the Verilation and compile times of each build on its `BUILD` line. `BUILD_TIMEOUT` (1,800 s) covers both parts of a build and `TEST_TIMEOUT` (300 s) each run.
 
-CI time has these measured figures. The CI run of an earlier main on this 8-core machine took 2,127 s, with `make test` passing all 407 runs and the formal side its 18 proofs, and stopped in `make coverage` on the missing data of a test marked as a known failure in Verilator, so `make mutants` and `make mutants-equiv` did not run in it. On two CPUs under `taskset`, shared with other work, a clean-clone `.ci/run` of a later commit (the decoder testbench's tests in classes and the ownership proof by k-induction, before the stress, meeting and mask-wait tests) built its eight Verilator testbenches in 1,298 s one after another, the Z = 256 top level in 465 s (33 s of Verilation), and passed `make test` (414 runs) and `make coverage` in about 63 minutes. It was stopped in `make mutants`, so the whole two-core run was not timed (see the known issues). The decoder testbench's Verilator build took 836 s (6 s of Verilation, 830 s of compile) with its tests inlined into the main block and 275 s (5 s and 269 s) with them in classes, each measured by `make test ONLY='^dec_' JOBS=2` from a clean build folder while other work held the load average between 13 and 26 on this machine. The whole command took 19 min 50 s and 11 min 22 s, and the build's compile alone, run again by make on one job in a copy of each build folder, took 898 s and 274 s of CPU. The scheduler's ownership proof, which was the longest of `make formal`, took 1,009 s with pdr in the last CI and passes in 15 s with k-induction (`make formal`, that proof's result target run alone).
+CI time has these measured figures. A clean-clone `.ci/run` of this release's RTL and tests on this 8-core machine, with nothing beside it, passed in 941 s: `make test` 464 runs, `make coverage`, `make mutants` and `make mutants-equiv` on one side and the 20 proofs of `make formal` on the other, whose longest was the scheduler's lookup proof at 155 s. The Verilator builds took 380 s for the Z = 256 top level (20 s of Verilation) and 195 s for the cache testbench. On two CPUs under `taskset`, shared with other work, a clean-clone `.ci/run` of a later commit (the decoder testbench's tests in classes and the ownership proof by k-induction, before the stress, meeting and mask-wait tests) built its eight Verilator testbenches in 1,298 s one after another, the Z = 256 top level in 465 s (33 s of Verilation), and passed `make test` (414 runs) and `make coverage` in about 63 minutes. It was stopped in `make mutants`, so the whole two-core run was not timed (see the known issues). The decoder testbench's Verilator build took 836 s (6 s of Verilation, 830 s of compile) with its tests inlined into the main block and 275 s (5 s and 269 s) with them in classes, each measured by `make test ONLY='^dec_' JOBS=2` from a clean build folder while other work held the load average between 13 and 26 on this machine. The whole command took 19 min 50 s and 11 min 22 s, and the build's compile alone, run again by make on one job in a copy of each build folder, took 898 s and 274 s of CPU. The scheduler's ownership proof, which was the longest of `make formal`, took 1,009 s with pdr in the last CI and passes in 15 s with k-induction (`make formal`, that proof's result target run alone).
 
 Verilator inlines a module task or function at every call, and the top-level tests reach the same helpers from hundreds of places. A testbench task that waits on the clock and is called that often goes in a class, as the APB master's transfer does, and a function that reads nothing outside itself is marked `/*verilator no_inline_task*/`.
 
@@ -96,7 +96,7 @@ Each figure names the make target that measured it. The targets are the customer
 | slot buffer alone at Z = 256 with its 18 plane macros, after layout: worst setup and hold slack at the slow (WC) and fast (BC) corners, DRC, unrouted nets, transition and capacitance limits, equivalence | at least 0 ps, clean, proved | WC +896.2 / +44.9 ps, BC +1,216.4 / +9.2 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, 52,068 cells (4,980 hold buffers) and 18 macros, routed netlist proved equal to the RTL | `make pnr` (build `slot_buffer_z256`) |
 | whole block at Z = 16 after layout, same checks | at least 0 ps, clean, proved | WC +379.2 / +45.4 ps, BC +561.9 / +9.5 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, 272,376 cells (2,925 hold buffers) and 33 macros in 49,057 um2; the synthesized netlist proved against the RTL unit by unit and the routed netlist against the synthesized one | `make pnr` (build `top_z16`) |
 | one 1R1W RAM on four register-file macros (the APP RAM at Z = 16) after layout, same checks | at least 0 ps, clean, proved | WC +1,147.1 / +27.6 ps, BC +1,275.4 / +6.3 ps, 0 DRC, 0 unrouted, no transition or capacitance violation, routed netlist proved equal to the RTL | `make pnr` (build `ram_app_z16`) |
-| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.8%, 72 of 72 cover points, on the commit before the four directed tests of owed sense identifiers around the timer, the ring and other slots | `make test` then `make coverage` |
+| line and branch coverage of the RTL, Verilator half of the whole test list | at least 90% and 90%, every cover point hit | 100.0% and 99.8%, 72 of 72 cover points | `make test` then `make coverage` |
 | synthesized whole block at Z = 16: smoke test (hard job, 3-bit job, mask step on a miss and on a hit) and reset from unknown state with every control output known | pass | pass, on the netlist that was laid out, and on its routed netlist | `make gate-sim` |
 | formal proofs at small sizes | every listed proof passes | 20 of 20 pass, 15 full proofs, 4 bounded and 1 cover run (see the test plan); the learner's list proofs decide at 4 slots only (missed, see the known issues) | `make formal` |
 | mutants of the RTL | every row killed or proved equivalent | 27 killed, 3 proved equivalent, 1 row whose line is gone | `make mutants`, `make mutants-equiv` |
